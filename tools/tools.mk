@@ -1,0 +1,54 @@
+# Commands of the simulator, synthesis, router and equivalence checker, and the make functions
+# through which the rest of the build reaches them.
+
+POPPY   ?= poppy
+GATESYN ?= gatesyn
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+VERILATOR   ?= verilator
+SIM_TIMEOUT ?= 1800
+JOBS        ?= 2
+
+# SIMULATION
+# poppy exits non-zero on $error, $fatal or a failed assertion. Its output is kept as sim_SEED.log.
+POPPY_SIM_FLAGS ?=
+
+# sim_sv(BUILD_DIR,ARGS,TOP,SEED)
+sim_sv = (mkdir -p $(1) && cd $(1) && \
+  timeout $(SIM_TIMEOUT) $(POPPY) sim $(POPPY_SIM_FLAGS) $(2) --top $(3) --seed $(4) +seed=$(4) 2>&1 | tee sim_$(4).log)
+
+# sim_sv_rand(BUILD_DIR,ARGS,TOP,SEED,DUT_MODULE)
+sim_sv_rand = (mkdir -p $(1) && cd $(1) && \
+  timeout $(SIM_TIMEOUT) $(POPPY) sim $(POPPY_SIM_FLAGS) $(2) --top $(3) --seed $(4) +seed=$(4) \
+    --two-state=random:$(4) --two-state-module $(5) 2>&1 | tee sim_$(4).log)
+
+# sim_cpp_build(BUILD_DIR,TOP_MODULE,ARGS), binary BUILD_DIR/V<TOP_MODULE>
+sim_cpp_build = (mkdir -p $(1) && \
+  $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert --top-module $(2) -Mdir $(1) $(3) \
+    > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
+
+# vl_cpp_build(BUILD_DIR,TOP_MODULE,ARGS), binary BUILD_DIR/V<TOP_MODULE>, line and branch coverage
+vl_cpp_build = (mkdir -p $(1) && \
+  $(VERILATOR) --cc --exe --build -j $(JOBS) --assert --coverage-line -Wno-fatal \
+    --top-module $(2) -Mdir $(1) $(3) > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
+
+# SYNTHESIS LINT
+# --rules chip with --no-latches refuses latches, combinational loops, undriven and multiply driven
+# nets. The macro pin lists are read as trusted empty boxes.
+MACRO_STUBS ?= $(wildcard $(RTL_DIR)/macros/*.sv)
+ELAB_FLAGS  ?= --rules chip --no-latches $(addprefix --ours ,$(MACRO_STUBS)) \
+  $(if $(MACRO_STUBS),--empty-blackboxes)
+
+# elab_lint(BUILD_DIR,FILELIST,PARAM_ARGS[,TOP]), TOP defaults to lao_top, FILELIST read with -F
+elab_lint = (mkdir -p $(1) && cd $(1) && \
+  $(GATESYN) lint --top $(if $(4),$(4),lao_top) $(ELAB_FLAGS) $(3) -F $(2) 2>&1 | tee elab.log)
+
+# PRESENCE CHECK
+REQUIRED_TOOLS := $(VERILATOR) slang $(POPPY) $(GATESYN)
+
+.PHONY: tools-check
+tools-check:
+	@absent=""; \
+	for tool in $(REQUIRED_TOOLS); do command -v $$tool >/dev/null 2>&1 || absent="$$absent $$tool"; done; \
+	if [ -n "$$absent" ]; then echo "not on PATH:$$absent" >&2; exit 1; fi
