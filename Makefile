@@ -1,0 +1,134 @@
+SHELL       := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+ROOT       := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_DIR    ?= $(ROOT)/rtl
+BUILD_ROOT ?= $(ROOT)/build
+BUILD      := $(BUILD_ROOT)
+
+include $(ROOT)/tools/tools.mk
+
+# UNITS
+# Units linted and elaborated on their own. The whole design is checked only once every unit of
+# ALL_UNITS has its file list.
+UNITS     ?= common intake
+ALL_UNITS := common intake nco rep corr trk acq ctl
+
+BUILDS := default no_acq no_data no_vevl one_engine
+
+MISSING_UNITS = $(foreach u,$(ALL_UNITS),$(if $(wildcard $(RTL_DIR)/$(u)/$(u).f),,$(u)))
+
+# wrapper tops and parameter sets checked for the common unit
+COMMON_TOPS := lao_fifo:-GDEPTH=4:-GWIDTH=10 lao_fifo:-GDEPTH=1024:-GWIDTH=16 \
+               lao_ram_sp:-GDEPTH=256:-GWIDTH=256 lao_ram_sp:-GDEPTH=64:-GWIDTH=32 \
+               lao_ram_1r1w:-GDEPTH=512:-GWIDTH=32
+
+LINT_WAIVERS      := $(ROOT)/lint/waivers.vlt
+UNIT_LINT_WAIVERS := $(ROOT)/lint/unit_waivers.vlt
+VERILATOR_LINT    := $(VERILATOR) --lint-only -Wall
+SLANG_LINT        := slang --allow-toplevel-iface-ports
+
+unit_files = -F $(RTL_DIR)/common/common.f $(if $(filter common,$(1)),,-F $(RTL_DIR)/$(1)/$(1).f)
+
+# TESTS
+# Each dv/**/test.mk appends to TESTS and defines test-NAME.
+TESTS :=
+DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
+           $(ROOT)/dv/bind/lao_bind_common.sv
+include $(shell find $(ROOT)/dv -name test.mk | sort)
+
+.PHONY: help lint lint-units lint-top elab elab-units elab-top test mutants mutant-build check-units \
+        clean
+
+help:
+	@echo "targets: lint test elab mutants lint-units elab-units clean"
+	@echo "tests: $(TESTS)"
+
+# LINT
+lint: lint-units lint-top
+
+lint-units:
+	@for u in $(UNITS); do \
+	  if [ "$$u" = common ]; then \
+	    for spec in $(COMMON_TOPS); do \
+	      top=$${spec%%:*}; params=$$(echo "$${spec#*:}" | tr ':' ' '); \
+	      echo "lint $$top $$params"; \
+	      $(VERILATOR_LINT) $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) $(call unit_files,common) $$params --top-module $$top; \
+	      $(SLANG_LINT) -q $(call unit_files,common) $$params --top $$top; \
+	    done; \
+	  else \
+	    [ -f $(RTL_DIR)/$$u/$$u.f ] || { echo "lint: rtl/$$u/$$u.f is missing"; exit 1; }; \
+	    echo "lint lao_$$u"; \
+	    $(VERILATOR_LINT) $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/$$u/$$u.f --top-module lao_$$u; \
+	    $(SLANG_LINT) -q -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/$$u/$$u.f --top lao_$$u; \
+	  fi; \
+	done
+
+lint-top: check-units
+	@for b in $(BUILDS); do \
+	  echo "lint build $$b"; \
+	  $(VERILATOR_LINT) $(LINT_WAIVERS) -F $(RTL_DIR)/builds/$$b.f --top-module lao_top; \
+	  $(SLANG_LINT) -q -F $(RTL_DIR)/builds/$$b.f --top lao_top; \
+	done
+
+check-units:
+	@if [ -n "$(strip $(MISSING_UNITS))" ]; then \
+	  echo "whole-design check not run, units without a file list: $(strip $(MISSING_UNITS))"; exit 1; \
+	fi
+
+# SYNTHESIS LINT
+elab: elab-units elab-top
+
+elab-units:
+	@for u in $(UNITS); do \
+	  if [ "$$u" = common ]; then \
+	    for spec in $(COMMON_TOPS); do \
+	      top=$${spec%%:*}; params=$$(echo "$${spec#*:}" | tr ':' ' '); \
+	      dir=$(BUILD)/elab/$$top$$(echo "$$params" | tr -d ' -'); \
+	      mkdir -p $$dir; echo "-F $(RTL_DIR)/common/common.f" > $$dir/files.f; \
+	      echo "elab $$top $$params"; \
+	      $(call elab_lint,$$dir,$$dir/files.f,$$params,$$top) > /dev/null || { cat $$dir/elab.log; exit 1; }; \
+	    done; \
+	  else \
+	    [ -f $(RTL_DIR)/$$u/$$u.f ] || { echo "elab: rtl/$$u/$$u.f is missing"; exit 1; }; \
+	    dir=$(BUILD)/elab/$$u; mkdir -p $$dir; \
+	    printf -- '-F %s\n-F %s\n' $(RTL_DIR)/common/common.f $(RTL_DIR)/$$u/$$u.f > $$dir/files.f; \
+	    echo "elab lao_$$u"; \
+	    $(call elab_lint,$$dir,$$dir/files.f,,lao_$$u) > /dev/null || { cat $$dir/elab.log; exit 1; }; \
+	  fi; \
+	done
+
+elab-top: check-units
+	@for b in $(BUILDS); do \
+	  echo "elab build $$b"; \
+	  $(call elab_lint,$(BUILD)/elab/$$b,$(RTL_DIR)/builds/$$b.f,) > /dev/null || { cat $(BUILD)/elab/$$b/elab.log; exit 1; }; \
+	done
+
+# TEST SUMMARY
+# Every registered test runs, and the target fails afterwards if any of them failed.
+test:
+	@passed=0; failed=0; failures=""; \
+	for t in $(TESTS); do \
+	  if $(MAKE) --no-print-directory test-$$t; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); failures="$$failures $$t"; fi; \
+	done; \
+	[ -z "$$failures" ] || echo "failed:$$failures"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# MUTANTS
+# mutant-build only compiles a mutated copy, so that a fault that breaks the build is told apart
+# from one that a test kills.
+MUTANT_UNIT ?= intake
+MUTANT_TOP  ?= $(if $(filter common,$(MUTANT_UNIT)),lao_fifo,lao_$(MUTANT_UNIT))
+
+mutants:
+	python3 $(ROOT)/dv/mutants/run.py --all
+
+mutant-build:
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style $(call unit_files,$(MUTANT_UNIT)) \
+	  --top-module $(MUTANT_TOP)
+
+clean:
+	rm -rf $(BUILD)

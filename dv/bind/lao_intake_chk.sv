@@ -1,0 +1,82 @@
+// Assertions on the intake FIFO handshake, overrun counter and histogram sequence.
+module lao_intake_chk #(
+  parameter int unsigned FIFO_DEPTH = 4
+) (
+  input logic        clk,
+  input logic        rst_n,
+  input logic        pop,
+  input logic        valid,
+  input logic        rq_valid,
+  input logic        drop,
+  input logic [ 2:0] fifo_count,
+  input logic        overrun,
+  input logic [31:0] overrun_count,
+  input logic        overrun_clear,
+  input logic        hist_done,
+  input logic [31:0] hist_seq
+);
+
+  logic settled;
+
+  // The guards sit in the antecedents because disable iff reads current values, which already
+  // hold this edge's update.
+  always_ff @(posedge clk) begin
+    settled <= rst_n;
+  end
+
+  // SEQUENCER HANDSHAKE
+  a_pop_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
+
+  // OVERRUN RULES
+  a_drop_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop |-> rq_valid && fifo_count == 3'(FIFO_DEPTH));
+
+  a_write_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rq_valid && fifo_count < 3'(FIFO_DEPTH) |-> !drop);
+
+  a_drop_sets_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |=> overrun && overrun_count != '0);
+
+  a_flag_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
+      overrun
+  ) && !$past(
+      overrun_clear
+  ) |-> overrun);
+
+  a_count_implies_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun_count != '0 |-> overrun);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && !$past(
+      overrun_clear
+  ) |-> overrun_count == $past(
+      overrun_count
+  ) + 32'($past(
+      drop
+  ) && $past(
+      overrun_count
+  ) != '1));
+
+  a_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
+      overrun_clear
+  ) |-> overrun_count == 32'($past(
+      drop
+  )) && overrun == $past(
+      drop
+  ));
+
+  // HISTOGRAM SEQUENCE
+  a_seq_step :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> hist_seq == $past(
+      hist_seq
+  ) + 32'(hist_done));
+
+  a_done_single :
+  assert property (@(posedge clk) disable iff (!rst_n) hist_done |=> !hist_done);
+
+endmodule

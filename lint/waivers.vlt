@@ -1,0 +1,10 @@
+`verilator_config
+
+// The package holds constants for every unit, and a build or a unit lint uses only some of them.
+lint_off -rule UNUSEDPARAM -file "*lao_pkg.sv"
+
+// The estimate update cannot leave the 24-bit range, so the top bit of the sum is never needed.
+lint_off -rule UNUSEDSIGNAL -file "*lao_intake_dc.sv" -match "*dc_sum*"
+
+// The intake takes fullness from in_ready. The FIFO count stays on a named net for the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*lao_intake.sv" -match "*fifo_count*"

@@ -1,0 +1,2 @@
+-F ../lao.f
+-GACQ_EN=0

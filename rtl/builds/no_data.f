@@ -1,0 +1,2 @@
+-F ../lao.f
+-GDATA_TAPS_EN=0

@@ -1,0 +1,2 @@
+-F ../lao.f
+-GVEVL_TAPS_EN=0

@@ -1,0 +1,2 @@
+-F ../lao.f
+-GNUM_ENGINES=1

@@ -1,0 +1,3 @@
+lao_intake_dc.sv
+lao_intake_hist.sv
+lao_intake.sv
