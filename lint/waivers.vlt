@@ -8,3 +8,7 @@ lint_off -rule UNUSEDSIGNAL -file "*lao_intake_dc.sv" -match "*dc_sum*"
 
 // The intake takes fullness from in_ready. The FIFO count stays on a named net for the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*lao_intake.sv" -match "*fifo_count*"
+
+// Unit ports are named after the interface type's own payload signal (upd, slot, dump), which the
+// interface declares too. The names match the top-level connections, so the shadowing is accepted.
+lint_off -rule VARHIDDEN -file "*/lao_*_if.sv"

@@ -1,0 +1,57 @@
+// Slot sequencer and receiver time counter.
+module lao_nco_seq
+  import lao_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+           lao_sample_if.dst              smp_in,
+    input  logic             [TIME_W-1:0] time_load_value,
+    output logic                          seq_valid,
+    output logic             [SLOT_W-1:0] seq_slot,
+    output smp_t                          seq_smp,
+    output logic             [TIME_W-1:0] seq_time,
+    output logic                          seq_meas,
+    output logic                          seq_tload,
+    output logic             [TIME_W-1:0] time_now
+);
+
+  logic [TIME_W-1:0] time_q;
+  logic [TIME_W-1:0] sample_time;
+  logic              pop;
+
+  // The next sample is taken in the cycle of slot 2, so samples can issue back to back.
+  assign pop         = smp_in.valid && (!seq_valid || seq_slot == SLOT_W'(SLOTS - 1));
+  assign smp_in.pop  = pop;
+  assign sample_time = smp_in.tload ? time_load_value : time_q;
+  assign time_now    = time_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_valid <= 1'b0;
+      seq_slot  <= '0;
+      seq_meas  <= 1'b0;
+      seq_tload <= 1'b0;
+      time_q    <= '0;
+    end else if (pop) begin
+      seq_valid <= 1'b1;
+      seq_slot  <= '0;
+      seq_meas  <= smp_in.meas;
+      seq_tload <= smp_in.tload;
+      time_q    <= sample_time + TIME_W'(1);
+    end else if (seq_valid && seq_slot != SLOT_W'(SLOTS - 1)) begin
+      seq_slot <= seq_slot + SLOT_W'(1);
+    end else begin
+      seq_valid <= 1'b0;
+      seq_meas  <= 1'b0;
+      seq_tload <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      seq_smp  <= smp_in.smp;
+      seq_time <= sample_time;
+    end
+  end
+
+endmodule
