@@ -270,7 +270,7 @@ Present only when ``ACQ_EN`` is 1.
      - ``ACQ_STATUS``
      - RO
      - 0
-     - [0] busy, [12:8] channel being searched, [20:16] requests queued
+     - [0] busy, [20:16] acquire commands outstanding
    * - 0x204
      - ``ACQ_COUNT``
      - RO
@@ -466,9 +466,12 @@ bits and the interrupt status bit.
    * - 0, 7 to 15
      - reserved
 
-The channel evaluates its queue head within 64 cycles of it reaching the head, provided the output
-stream accepts records, except while a code write burst into the channel is in progress, when it
-waits for the burst to end. Taking a new command first ends the command in flight, if any, and then
+One evaluator serves the channels in turn. A command that reaches its queue head is evaluated within
+17 + 14 (N - 1) cycles, where N is the number of channels with a command waiting (339 cycles with all
+24 waiting), plus 11 cycles for each acquisition result or pull-in failure served in between and a
+second turn when a command in flight must be ended first. This holds while the output stream accepts
+records and no code write burst into the channel is in progress; during a burst the evaluation waits
+for it to end. Taking a new command first ends the command in flight, if any, and then
 evaluates the new one. A command is in flight from its evaluation until its completion.
 
 Ending a command in flight
@@ -528,8 +531,18 @@ illegal in this state (1), reserved field set (2), parameter out of range (3), n
 loss of lock (5), no acquisition engine (6), time load (7). Every command gets exactly one
 completion, which updates ``LAST_STATUS`` and ``CPL_COUNT``, sets the completion interrupt bit and
 sends a status record. Status records are never dropped: the channel waits for space in the output
-FIFO instead. A rejection therefore completes within the evaluation bound of 64 cycles plus the time
-the stream takes to accept the records ahead of it.
+FIFO instead. A rejection therefore completes within the evaluation bound plus the time the stream
+takes to accept the records ahead of it. A lone command on an otherwise quiet block is rejected within
+64 cycles.
+
+A few further rules complete the command behaviour.
+
+* ``ST_FLAGS`` stores and reads back all 32 bits, so that a reserved bit can be seen by the check.
+* ``REC_EN`` acts at once and is not a shadow register.
+* A track command fails on the pull-in limit when dump ``PULL_IN`` + 1 of its generation arrives
+  without a lock report.
+* A handoff start takes the shadow settings as they stand when the acquisition result arrives.
+* A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 
 Parameter classes
 ~~~~~~~~~~~~~~~~~
@@ -721,7 +734,9 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
      - w1 [7:0] tag, [11:8] opcode, [15:12] completion, [19:16] reason, [63:32] completion count;
        w2 receiver time of the completion
    * - acquisition
-     - see Acquisition arithmetic
+     - w1 receiver time at which the handoff phase holds; w2 [13:0] chip index, [63:32] chip fraction;
+       w3 [31:0] carrier frequency, [63:32] code rate; w4 [15:0] peak, [31:16] second peak,
+       [41:32] winning delay, [53:48] winning bin, [56] detected, [57] range error; w5 [7:0] tag
    * - symbol
      - w1 receiver time of the first sample of the symbol; w2 [0] code (0 E5a-I, 1 E5b-I);
        w3 I sum; w4 Q sum, each sign-extended from 40 bits

@@ -1,0 +1,192 @@
+// Assertions on the control unit's ports and completion rules.
+module lao_ctl_chk
+  import lao_pkg::*;
+#(
+    parameter int unsigned NUM_CH = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-LITE
+    input logic        awvalid,
+    input logic        awready,
+    input logic        wready,
+    input logic        arvalid,
+    input logic        arready,
+    input logic        bvalid,
+    input logic        bready,
+    input logic [ 1:0] bresp,
+    input logic        rvalid,
+    input logic        rready,
+    input logic [31:0] rdata,
+    input logic [ 1:0] rresp,
+
+    // AXI4-STREAM
+    input logic        tvalid,
+    input logic        tready,
+    input logic [63:0] tdata,
+    input logic        tlast,
+
+    // NCO UNIT
+    input logic        req_valid,
+    input logic        req_ready,
+    input nco_req_t    req,
+    input logic        rsp_valid,
+    input nco_rsp_t    rsp,
+    input logic        commit_valid,
+    input nco_commit_t commit,
+
+    // COMMANDS AND COMPLETIONS
+    input logic                                queue_pop,
+    input logic              [CHAN_W-1:0]      queue_pop_chan,
+    input logic              [NUM_CH-1:0][2:0] queue_count,
+    input logic              [NUM_CH-1:0]      cpl_hit,
+    input logic              [NUM_CH-1:0]      cpl_valid,
+    input logic              [NUM_CH-1:0]      cpl_take,
+    input lao_ctl_pkg::cpl_t [NUM_CH-1:0]      cpl,
+    input logic                                status_pick,
+    input logic                                status_fits
+);
+
+  // RESET
+  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !tvalid)
+  else $error("ready or tvalid high during reset");
+
+  // AXI4-LITE HANDSHAKES
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid)
+  else $error("write address withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid)
+  else $error("read address withdrawn before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ))
+  else $error("write response changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ))
+  else $error("read data changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) awready |-> awvalid && wready)
+  else $error("address and data not taken together");
+
+  // AXI4-STREAM
+  logic [7:0] word_count;
+  logic [7:0] record_len;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_count <= '0;
+      record_len <= '0;
+    end else if (tvalid && tready) begin
+      if (word_count == '0) record_len <= tdata[55:48];
+      word_count <= tlast ? '0 : word_count + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      tdata
+  ) && $stable(
+      tlast
+  ))
+  else $error("stream word changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tvalid && word_count == '0 |-> tdata[55:48] != '0 &&
+                                                 tlast == (tdata[55:48] == 8'd1))
+  else $error("bad record header");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tvalid && word_count != '0 |-> tlast == (word_count + 1'b1 == record_len))
+  else $error("tlast not on the last word of the record");
+
+  // NCO ANSWER BOUND
+  logic [       4:0] rsp_wait;
+  logic              rsp_pending;
+  logic [CHAN_W-1:0] rsp_chan;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_pending <= 1'b0;
+      rsp_wait    <= '0;
+      rsp_chan    <= '0;
+    end else if (req_valid && req_ready) begin
+      rsp_pending <= 1'b1;
+      rsp_wait    <= '0;
+      rsp_chan    <= req.chan;
+    end else if (rsp_pending && rsp_valid && rsp.chan == rsp_chan) begin
+      rsp_pending <= 1'b0;
+    end else if (rsp_pending) begin
+      rsp_wait <= rsp_wait + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_pending |-> rsp_wait < 5'(NCO_RSP_BOUND))
+  else $error("NCO answer later than its bound");
+
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid &&
+                                                       $stable(
+      req
+  ))
+  else $error("NCO request changed before it was taken");
+
+  // COMPLETIONS
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
+    logic              pop_here;
+    logic [       1:0] outstanding;  // commands evaluated and not yet completed
+    logic              boundary;
+    logic [TIME_W-1:0] boundary_time;
+
+    assign pop_here = queue_pop && queue_pop_chan == CHAN_W'(c);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) outstanding <= '0;
+      else outstanding <= outstanding + 2'(pop_here) - 2'(cpl_hit[c]);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cpl_hit[c] |-> outstanding != '0 || pop_here)
+    else $error("channel %0d: completion with no command", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     outstanding + 2'(pop_here) - 2'(cpl_hit[c]) <= 2'd1)
+    else $error("channel %0d: a second command evaluated before the first completed", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= 3'd4)
+    else $error("channel %0d: queue over four", c);
+
+    // a completion never overwrites one that has not left as a status record
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cpl_hit[c] |-> !cpl_valid[c] || cpl_take[c])
+    else $error("channel %0d: status lost", c);
+
+    // retune done only on a commit, with the commit's time
+    assign boundary = (commit_valid && commit.chan == CHAN_W'(c) && !commit.failed) ||
+                      (rsp_valid && rsp.chan == CHAN_W'(c) && rsp.result == NRSP_COMMITTED);
+    assign boundary_time = (commit_valid && commit.chan == CHAN_W'(c)) ? commit.time_at :
+                                                                          rsp.time_at;
+
+    logic              hit_q;
+    logic              boundary_q;
+    logic [TIME_W-1:0] boundary_time_q;
+
+    always_ff @(posedge clk) begin
+      hit_q           <= rst_n && cpl_hit[c];
+      boundary_q      <= boundary;
+      boundary_time_q <= boundary_time;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     hit_q && cpl[c].op == OP_RETUNE && cpl[c].code == CPL_DONE |->
+                     boundary_q && cpl[c].time_at == boundary_time_q)
+    else $error("channel %0d: retune done away from its commit", c);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) status_pick |-> status_fits)
+  else $error("status record written without room");
+
+endmodule

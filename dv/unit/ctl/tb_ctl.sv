@@ -1,0 +1,1706 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import lao_pkg::*;
+
+`ifdef CTL_NO_ACQ
+  localparam bit ACQ = 1'b0;
+`else
+  localparam bit ACQ = 1'b1;
+`endif
+  localparam int unsigned ENGINES = 8;
+  localparam int unsigned NCH = 3 * ENGINES;
+
+  // REGISTER MAP REFERENCE
+  localparam int unsigned CH_BASE = 'h1000;
+  localparam int unsigned R_CODE_LEN = 'h00, R_SEC_LEN = 'h04, R_SC_RATIO = 'h08, R_SC_LEVEL = 'h0C;
+  localparam int unsigned R_SPACING = 'h10, R_INTEG = 'h14, R_LOOP0 = 'h18, R_REC_EN = 'h38;
+  localparam int unsigned R_PULL_IN = 'h3C, R_START_LO = 'h40, R_START_HI = 'h44;
+  localparam int unsigned R_CARR_FREQ = 'h48, R_CARR_PHASE = 'h4C, R_CODE_CHIP = 'h50;
+  localparam int unsigned R_CODE_FRAC = 'h54, R_CODE_RATE = 'h58, R_SEC_PHASE = 'h5C;
+  localparam int unsigned R_FLAGS = 'h60, R_SLEW = 'h64, R_ACQ_SEARCH = 'h68, R_ACQ_START = 'h6C;
+  localparam int unsigned R_ACQ_BIN = 'h70, R_ACQ_TEST = 'h74, R_CMD = 'h80, R_STATE = 'h90;
+  localparam int unsigned R_LAST_STATUS = 'h94, R_CPL_COUNT = 'h98, R_CN0 = 'h9C;
+
+  typedef enum {
+    ACC_RW,
+    ACC_RO,
+    ACC_W1C,
+    ACC_WO,
+    ACC_W1P,
+    ACC_CLR   // read-only, a write of any value clears it
+  } access_e;
+
+  typedef struct {
+    int unsigned     addr;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;   // bits that hold a value
+    bit              live;   // value moves on its own, reset value checked only
+  } reg_t;
+
+  reg_t reg_map[$];
+
+  function automatic void add_reg(int unsigned addr, access_e access, logic [31:0] reset,
+                                  logic [31:0] mask, bit live = 1'b0);
+    reg_t r;
+    r.addr   = addr;
+    r.access = access;
+    r.reset  = reset;
+    r.mask   = mask;
+    r.live   = live;
+    reg_map.push_back(r);
+  endfunction
+
+  function automatic void build_map();
+    logic [31:0] build;
+    build = {16'h0100, 8'(NCH), 1'b0, 1'b1, 1'b1, ACQ, 4'(ENGINES)};
+    add_reg('h000, ACC_RO, 32'h4C41_4F45, '1);
+    add_reg('h004, ACC_RO, build, '1);
+    add_reg('h008, ACC_W1P, 0, 0);
+    add_reg('h010, ACC_RO, 0, '1, 1);
+    add_reg('h014, ACC_RO, 0, '1, 1);
+    add_reg('h018, ACC_RW, 0, '1);
+    add_reg('h01C, ACC_RW, 0, '1);
+    add_reg('h020, ACC_W1C, 0, 32'h1FF, 1);
+    add_reg('h024, ACC_RW, 0, 32'h1FF);
+    add_reg('h028, ACC_W1C, 0, 32'hF, 1);
+    for (int n = 0; n < 5; n++) add_reg('h030 + 4 * n, ACC_CLR, 0, '1, 1);
+    add_reg('h044, ACC_RO, 0, '1, 1);
+    add_reg('h048, ACC_W1C, 0, 32'(NCH'('1)), 1);
+    add_reg('h100, ACC_RW, 32'h000C_0300, 32'h001F_070F);
+    add_reg('h104, ACC_CLR, 0, '1, 1);
+    add_reg('h108, ACC_RO, 0, '1, 1);
+    add_reg('h10C, ACC_RO, 0, '1, 1);
+    for (int n = 0; n < 8; n++) add_reg('h110 + 4 * n, ACC_RO, 0, '1, 1);
+    if (ACQ) begin
+      add_reg('h200, ACC_RO, 0, '1, 1);
+      add_reg('h204, ACC_RO, 0, '1, 1);
+    end
+    for (int c = 0; c < NCH; c++) begin
+      int unsigned b;
+      b = CH_BASE + 'h100 * c;
+      add_reg(b + R_CODE_LEN, ACC_RW, 10230, 32'h7FFF);
+      add_reg(b + R_SEC_LEN, ACC_RW, 32'h6404_6414, '1);
+      add_reg(b + R_SC_RATIO, ACC_RW, 32'h1800, 32'hFFFF);
+      add_reg(b + R_SC_LEVEL, ACC_RW, 32'h24, 32'h77);
+      add_reg(b + R_SPACING, ACC_RW, 32'h0040_400D, 32'hFF_FFFF);
+      add_reg(b + R_INTEG, ACC_RW, 32'h0001_0101, 32'h3_FFFF);
+      add_reg(b + R_LOOP0, ACC_RW, (2999 << 16) | 2005, '1);
+      add_reg(b + R_LOOP0 + 4, ACC_RW, (8192 << 16) | 8896, '1);
+      add_reg(b + R_LOOP0 + 8, ACC_RW, 1298, '1);
+      add_reg(b + R_LOOP0 + 12, ACC_RW, (80 << 24) | (5 << 16) | 36003, 32'hFF0F_FFFF);
+      add_reg(b + R_LOOP0 + 16, ACC_RW, (2048 << 16) | 5461, '1);
+      add_reg(b + R_LOOP0 + 20, ACC_RW, (9216 << 16) | 6554, '1);
+      add_reg(b + R_LOOP0 + 24, ACC_RW, 0, '1);
+      add_reg(b + R_LOOP0 + 28, ACC_RW, 0, '1);
+      add_reg(b + R_REC_EN, ACC_RW, 0, 32'hF);
+      add_reg(b + R_PULL_IN, ACC_RW, 0, 32'hFFFF);
+      add_reg(b + R_START_LO, ACC_RW, 0, '1);
+      add_reg(b + R_START_HI, ACC_RW, 0, '1);
+      add_reg(b + R_CARR_FREQ, ACC_RW, 0, '1);
+      add_reg(b + R_CARR_PHASE, ACC_RW, 0, '1);
+      add_reg(b + R_CODE_CHIP, ACC_RW, 0, 32'h3FFF);
+      add_reg(b + R_CODE_FRAC, ACC_RW, 0, '1);
+      add_reg(b + R_CODE_RATE, ACC_RW, 0, '1);
+      add_reg(b + R_SEC_PHASE, ACC_RW, 0, 32'h7F7F_7F7F);
+      add_reg(b + R_FLAGS, ACC_RW, 0, '1);
+      add_reg(b + R_SLEW, ACC_RW, 0, 32'h03FF_FFFF);
+      add_reg(b + R_ACQ_SEARCH, ACC_RW, 0, 32'h377F_3F03);
+      add_reg(b + R_ACQ_START, ACC_RW, 0, 32'h3FFF);
+      add_reg(b + R_ACQ_BIN, ACC_RW, 0, '1);
+      add_reg(b + R_ACQ_TEST, ACC_RW, 0, 32'hFF);
+      add_reg(b + R_CMD, ACC_WO, 0, 0);
+      add_reg(b + R_STATE, ACC_RO, 0, '1, 1);
+      add_reg(b + R_LAST_STATUS, ACC_RO, 0, '1, 1);
+      add_reg(b + R_CPL_COUNT, ACC_RO, 0, '1, 1);
+      add_reg(b + R_CN0, ACC_RO, 0, '1, 1);
+    end
+  endfunction
+
+  function automatic bit mapped(int unsigned addr);
+    foreach (reg_map[n]) if (reg_map[n].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // CLOCK, RESET AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  `define CHECK(cond, msg) \
+    if (!(cond)) begin errors++; $error("%0t %s", $time, msg); end
+
+  lao_axil_if #(.ADDR_W(14)) axil ();
+  lao_axis_if axis ();
+  lao_intake_csr_if intake_csr ();
+  lao_nco_ctl_if nco ();
+  lao_code_ctl_if code_ctl ();
+  lao_dump_if dump ();
+  lao_report_if report ();
+  lao_loop_cfg_if loop_cfg ();
+  lao_acq_ctl_if acq ();
+  logic irq;
+
+  lao_ctl #(
+      .NUM_ENGINES (ENGINES),
+      .ACQ_EN      (ACQ),
+      .DATA_TAPS_EN(1'b1),
+      .VEVL_TAPS_EN(1'b1)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .axil      (axil),
+      .axis      (axis),
+      .irq       (irq),
+      .intake_csr(intake_csr),
+      .nco       (nco),
+      .code_ctl  (code_ctl),
+      .dump_in   (dump),
+      .rpt_in    (report),
+      .loop_cfg  (loop_cfg),
+      .acq       (acq)
+  );
+
+  // INTAKE STATUS
+  initial begin
+    intake_csr.overrun       = 1'b0;
+    intake_csr.overrun_count = '0;
+    intake_csr.hist_bin      = '0;
+    intake_csr.hist_seq      = '0;
+    intake_csr.hist_done     = 1'b0;
+    intake_csr.dc_i          = '0;
+    intake_csr.dc_q          = '0;
+  end
+
+  // AXI4-LITE MASTER
+  initial begin
+    axil.awvalid = 0;
+    axil.wvalid  = 0;
+    axil.bready  = 0;
+    axil.arvalid = 0;
+    axil.rready  = 0;
+    axil.awaddr  = 0;
+    axil.araddr  = 0;
+    axil.wdata   = 0;
+    axil.wstrb   = 0;
+  end
+
+  bit fast_bus = 1'b0;
+
+  task automatic gap();
+    int n;
+    n = fast_bus ? 0 : $urandom_range(0, 3);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic write_reg(int unsigned addr, logic [31:0] data, output logic [1:0] resp,
+                           input logic [3:0] strb = 4'hF);
+    gap();
+    #1;
+    axil.awvalid = 1;
+    axil.awaddr  = 14'(addr);
+    axil.wvalid  = 1;
+    axil.wdata   = data;
+    axil.wstrb   = strb;
+    do @(posedge clk); while (!(axil.awready && axil.wready));
+    #1;
+    axil.awvalid = 0;
+    axil.wvalid  = 0;
+    axil.bready  = fast_bus ? 1'b1 : 1'($urandom_range(0, 1));
+    while (1) begin
+      @(posedge clk);
+      if (axil.bvalid && axil.bready) break;
+      #1;
+      axil.bready = fast_bus ? 1'b1 : 1'($urandom_range(0, 1));
+    end
+    resp = axil.bresp;
+    #1;
+    axil.bready = 0;
+  endtask
+
+  task automatic read_reg(int unsigned addr, output logic [31:0] data, output logic [1:0] resp);
+    gap();
+    #1;
+    axil.arvalid = 1;
+    axil.araddr  = 14'(addr);
+    do @(posedge clk); while (!axil.arready);
+    #1;
+    axil.arvalid = 0;
+    axil.rready  = fast_bus ? 1'b1 : 1'($urandom_range(0, 1));
+    while (1) begin
+      @(posedge clk);
+      if (axil.rvalid && axil.rready) break;
+      #1;
+      axil.rready = fast_bus ? 1'b1 : 1'($urandom_range(0, 1));
+    end
+    data = axil.rdata;
+    resp = axil.rresp;
+    #1;
+    axil.rready = 0;
+  endtask
+
+  task automatic wr(int unsigned addr, logic [31:0] data);
+    logic [1:0] resp;
+    write_reg(addr, data, resp);
+    `CHECK(resp == 2'b00, $sformatf("write 0x%0h answered %0d", addr, resp))
+  endtask
+
+  task automatic rd(int unsigned addr, output logic [31:0] data);
+    logic [1:0] resp;
+    read_reg(addr, data, resp);
+    `CHECK(resp == 2'b00, $sformatf("read 0x%0h answered %0d", addr, resp))
+  endtask
+
+  // RECORD STREAM SINK
+  logic [63:0] rx_words           [$];
+  int          rx_start           [$];
+  int          rx_expect_len = 0;
+  int          rx_in_record = 0;
+  logic [31:0] rx_next_seq = 0;
+  bit          hold_stream = 1'b0;
+
+  initial axis.tready = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_in_record = 0;
+    end else if (axis.tvalid && axis.tready) begin
+      if (rx_in_record == 0) begin
+        rx_start.push_back(rx_words.size());
+        rx_expect_len = int'(axis.tdata[55:48]);
+        `CHECK(axis.tdata[31:0] == rx_next_seq, $sformatf("record sequence %0d, expected %0d",
+                                                          axis.tdata[31:0], rx_next_seq))
+        rx_next_seq = axis.tdata[31:0] + 1;
+      end
+      rx_words.push_back(axis.tdata);
+      rx_in_record++;
+      `CHECK(axis.tlast == (rx_in_record == rx_expect_len),
+             $sformatf("tlast %0d on word %0d of %0d", axis.tlast, rx_in_record, rx_expect_len))
+      if (axis.tlast) rx_in_record = 0;
+    end
+    #1;
+    axis.tready = hold_stream ? 1'b0 : 1'($urandom_range(0, 3) != 0);
+  end
+
+  function automatic int record_count(int rtype, int chan = -1);
+    int n = 0;
+    foreach (rx_start[k]) begin
+      logic [63:0] h = rx_words[rx_start[k]];
+      if (h[63:60] == 4'(rtype) && (chan < 0 || h[47:40] == 8'(chan))) n++;
+    end
+    return n;
+  endfunction
+
+  // index of the status record of (chan, tag), -1 when absent, -2 when more than one
+  function automatic int find_status(int chan, int tag);
+    int found = -1;
+    foreach (rx_start[k]) begin
+      logic [63:0] h = rx_words[rx_start[k]];
+      if (h[63:60] == REC_STATUS && h[47:40] == 8'(chan) &&
+          rx_words[rx_start[k]+1][7:0] == 8'(tag)) begin
+        if (found != -1) return -2;
+        found = rx_start[k];
+      end
+    end
+    return found;
+  endfunction
+
+  // BEHAVIOURAL NCO UNIT
+  typedef struct {
+    bit          armed;
+    int unsigned kind;
+    int          commit_in;  // cycles to the commit, -1 held
+    bit          running;
+    logic [7:0]  gen;
+    chan_cfg_t   cfg;
+  } nco_chan_t;
+
+  nco_chan_t nco_ch[NCH];
+  bit hold_commits = 1'b0;
+  int nco_rsp_in = -1;
+  nco_rsp_t nco_rsp_q;
+  nco_req_t nco_last_req[$];
+  longint unsigned nco_req_cycle;
+  logic [63:0] time_now = 64'd1000;
+  bit fail_next_start = 1'b0;
+  bit cancel_commits = 1'b0;  // a cancel of an armed item finds it committed
+
+  initial begin
+    nco.req_ready    = 0;
+    nco.rsp_valid    = 0;
+    nco.rsp          = '0;
+    nco.commit_valid = 0;
+    nco.commit       = '0;
+    nco.time_now     = time_now;
+    nco.meas_done    = 0;
+    nco.meas_time    = '0;
+    nco.meas_rd_data = '0;
+    nco.running      = '0;
+    nco.late_update  = '0;
+    foreach (nco_ch[c]) begin
+      nco_ch[c].armed     = 0;
+      nco_ch[c].running   = 0;
+      nco_ch[c].gen       = 0;
+      nco_ch[c].commit_in = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle % 3 == 0) time_now = time_now + 1;
+    nco.time_now <= time_now;
+  end
+
+  task automatic nco_commit(int c, bit failed);
+    nco.commit_valid <= 1'b1;
+    nco.commit.chan <= CHAN_W'(c);
+    nco.commit.failed <= failed;
+    nco.commit.time_at <= time_now;
+    if (!failed) begin
+      nco_ch[c].gen     = nco_ch[c].gen + 1;
+      nco_ch[c].running = 1;
+    end
+    nco.commit.gen <= nco_ch[c].gen;
+    nco_ch[c].armed = 0;
+  endtask
+
+  always @(posedge clk) begin
+    nco.rsp_valid    <= 1'b0;
+    nco.commit_valid <= 1'b0;
+    if (!rst_n) begin
+      nco_rsp_in = -1;
+      foreach (nco_ch[c]) begin
+        nco_ch[c].armed   = 0;
+        nco_ch[c].running = 0;
+        nco_ch[c].gen     = 0;
+      end
+    end else begin
+      // request taken
+      if (nco.req_valid && nco.req_ready) begin
+        int c;
+        c = int'(nco.req.chan);
+        nco_last_req.push_back(nco.req);
+        nco_req_cycle = cycle;
+        `CHECK(nco_rsp_in < 0, "second NCO request before the answer")
+        `CHECK(!code_ctl.code_busy[c], "request while a code burst is in progress")
+        nco_rsp_q.chan = CHAN_W'(c);
+        nco_rsp_q.result = NRSP_ARMED;
+        nco_rsp_q.time_at = '0;
+        case (nco.req.kind)
+          NREQ_START, NREQ_MODE, NREQ_RETUNE: begin
+            nco_ch[c].armed     = 1;
+            nco_ch[c].kind      = nco.req.kind;
+            nco_ch[c].cfg       = nco.req.cfg;
+            nco_ch[c].commit_in = hold_commits ? -1 : $urandom_range(12, 60);
+          end
+          NREQ_RELEASE: begin
+            nco_ch[c].armed   = 0;
+            nco_ch[c].running = 0;
+            nco_ch[c].gen     = nco_ch[c].gen + 1;
+            nco_rsp_q.result  = NRSP_RELEASED;
+          end
+          NREQ_CANCEL: begin
+            nco_rsp_q.result = NRSP_CANCELLED;
+            if (nco_ch[c].armed) begin
+              if (cancel_commits) begin
+                nco_ch[c].commit_in = 0;
+                nco_rsp_q.result    = NRSP_COMMITTED;
+              end else begin
+                nco_ch[c].armed = 0;
+              end
+            end
+          end
+          default: begin
+            errors++;
+            $error("unknown NCO request %0d", nco.req.kind);
+          end
+        endcase
+        nco_rsp_in = $urandom_range(0, 6);
+      end else if (nco_rsp_in > 0) begin
+        nco_rsp_in--;
+      end else if (nco_rsp_in == 0) begin
+        nco_rsp_q.gen = nco_ch[nco_rsp_q.chan].gen;
+        if (nco_rsp_q.result == NRSP_COMMITTED) nco_rsp_q.time_at = time_now;
+        nco.rsp_valid <= 1'b1;
+        nco.rsp       <= nco_rsp_q;
+        nco_rsp_in = -1;
+      end
+
+      // commits, at most one a cycle
+      begin
+        bit done;
+        done = 0;
+        foreach (nco_ch[c]) begin
+          if (!done && nco_ch[c].armed && nco_ch[c].commit_in == 0) begin
+            nco_commit(c, fail_next_start && nco_ch[c].kind == NREQ_START);
+            if (fail_next_start && nco_ch[c].kind == NREQ_START) fail_next_start = 0;
+            done = 1;
+          end else if (nco_ch[c].armed && nco_ch[c].commit_in > 0) begin
+            nco_ch[c].commit_in--;
+          end
+        end
+      end
+    end
+    #1;
+    nco.req_ready = 1'($urandom_range(0, 3) != 0);
+    foreach (nco_ch[c]) nco.running[c] = nco_ch[c].running;
+  end
+
+  // measurement latches
+  always @(posedge clk) begin
+    nco.meas_rd_data.running     <= nco_ch[nco.meas_rd_chan%NCH].running;
+    nco.meas_rd_data.gen         <= nco_ch[nco.meas_rd_chan%NCH].gen;
+    nco.meas_rd_data.carr_cycles <= 32'h1000_0000 + nco.meas_rd_chan;
+    nco.meas_rd_data.carr_phase  <= 32'h2000_0000 + nco.meas_rd_chan;
+    nco.meas_rd_data.carr_freq   <= 32'h3000_0000 + nco.meas_rd_chan;
+    nco.meas_rd_data.chip        <= 14'h100 + nco.meas_rd_chan;
+    nco.meas_rd_data.frac        <= 32'h5000_0000 + nco.meas_rd_chan;
+    nco.meas_rd_data.code_rate   <= 32'h6000_0000 + nco.meas_rd_chan;
+    nco.meas_rd_data.epochs      <= 32'h7000_0000 + nco.meas_rd_chan;
+    nco.meas_rd_data.sec_idx     <= {7'd4, 7'd3, 7'd2, 7'(nco.meas_rd_chan)};
+  end
+
+  // CODE LOADER
+  logic [NCH-1:0] busy_request = '0;
+
+  initial code_ctl.code_busy = '0;
+
+  // a burst starts only on an idle channel and holds the channel while it runs
+  always @(posedge clk) begin
+    for (int c = 0; c < NCH; c++) begin
+      if (busy_request[c] && code_ctl.code_idle[c]) code_ctl.code_busy[c] <= 1'b1;
+      if (!busy_request[c]) code_ctl.code_busy[c] <= 1'b0;
+    end
+  end
+
+  // ACQUISITION ENGINE
+  typedef struct {
+    bit         live;
+    logic [7:0] tag;
+    int         res_in;
+    int         ack_in;
+    bit         cancelled;
+  } acq_chan_t;
+
+  acq_chan_t        acq_ch                                                        [NCH];
+  int               acq_outcome = 0;  // 0 detected, 1 no detection, 2 range error
+  bit               acq_hold = 1'b0;  // hold results back
+  acq_req_t         acq_last_req;
+  int               acq_requests = 0;
+  logic      [63:0] acq_time_at = 64'd5000;
+
+  initial begin
+    acq.req_ready    = 0;
+    acq.cancel_ready = 0;
+    acq.ack_valid    = 0;
+    acq.ack_chan     = '0;
+    acq.res_valid    = 0;
+    acq.res          = '0;
+    acq.busy         = 0;
+    foreach (acq_ch[c]) begin
+      acq_ch[c].live      = 0;
+      acq_ch[c].cancelled = 0;
+      acq_ch[c].ack_in    = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    acq.ack_valid <= 1'b0;
+    if (!rst_n) begin
+      foreach (acq_ch[c]) begin
+        acq_ch[c].live   = 0;
+        acq_ch[c].ack_in = -1;
+      end
+      acq.res_valid <= 1'b0;
+    end else begin
+      if (acq.req_valid && acq.req_ready) begin
+        int c;
+        c = int'(acq.req.chan);
+        `CHECK(!acq_ch[c].live, "second live acquisition request for a channel")
+        acq_last_req = acq.req;
+        acq_requests++;
+        acq_ch[c].live   = 1;
+        acq_ch[c].tag    = acq.req.tag;
+        acq_ch[c].res_in = $urandom_range(20, 80);
+      end
+      if (acq.cancel_valid && acq.cancel_ready) begin
+        int c;
+        c = int'(acq.cancel_chan);
+        acq_ch[c].live = 0;
+        acq_ch[c].ack_in = $urandom_range(10, 120);
+      end
+      if (acq.res_valid && acq.res_ready) acq.res_valid <= 1'b0;
+      foreach (acq_ch[c]) begin
+        if (acq_ch[c].ack_in == 0) begin
+          acq.ack_valid <= 1'b1;
+          acq.ack_chan  <= CHAN_W'(c);
+          acq_ch[c].ack_in = -1;
+        end else if (acq_ch[c].ack_in > 0) begin
+          acq_ch[c].ack_in--;
+        end
+      end
+      foreach (acq_ch[c]) begin
+        if (acq_ch[c].live && !acq_hold) begin
+          if (acq_ch[c].res_in > 0) begin
+            acq_ch[c].res_in--;
+          end else if (!acq.res_valid) begin
+            acq.res_valid      <= 1'b1;
+            acq.res.chan       <= CHAN_W'(c);
+            acq.res.tag        <= acq_ch[c].tag;
+            acq.res.range_err  <= acq_outcome == 2;
+            acq.res.detected   <= acq_outcome == 0;
+            acq.res.code_chip  <= 14'h123;
+            acq.res.code_frac  <= 32'hABCD_0000;
+            acq.res.carr_freq  <= 32'h0012_3456;
+            acq.res.code_rate  <= 32'h0876_5432;
+            acq.res.time_at    <= acq_time_at;
+            acq.res.peak       <= 16'h4321;
+            acq.res.second     <= 16'h0321;
+            acq.res.peak_delay <= 10'h155;
+            acq.res.peak_bin   <= 6'h2A;
+            acq_ch[c].live = 0;
+          end
+        end
+      end
+    end
+    #1;
+    acq.req_ready    = 1'($urandom_range(0, 1));
+    acq.cancel_ready = 1'($urandom_range(0, 1));
+  end
+
+  // REPORTS AND DUMPS
+  initial begin
+    report.rpt_valid = 0;
+    report.rpt       = '0;
+    report.sym_valid = 0;
+    report.sym       = '0;
+    dump.valid       = 0;
+    dump.dump        = '0;
+    loop_cfg.rd_chan = '0;
+  end
+
+  task automatic send_report(int c, rpt_kind_e kind, logic [31:0] value = 0, int gen = -1);
+    @(posedge clk);
+    #1;
+    report.rpt_valid   = 1;
+    report.rpt.chan    = CHAN_W'(c);
+    report.rpt.gen     = (gen < 0) ? nco_ch[c].gen : 8'(gen);
+    report.rpt.kind    = kind;
+    report.rpt.value   = value;
+    report.rpt.time_at = 64'h0000_0100_0000_0000 + c;
+    @(posedge clk);
+    #1;
+    report.rpt_valid = 0;
+  endtask
+
+  task automatic send_symbol(int c);
+    @(posedge clk);
+    #1;
+    report.sym_valid   = 1;
+    report.sym.chan    = CHAN_W'(c);
+    report.sym.gen     = nco_ch[c].gen;
+    report.sym.code    = 1'b1;
+    report.sym.time_at = 64'h0000_0200_0000_0000 + c;
+    report.sym.sum_i   = -40'sd5;
+    report.sym.sum_q   = 40'sd77;
+    @(posedge clk);
+    #1;
+    report.sym_valid = 0;
+  endtask
+
+  dump_t sent_dumps[$];
+  int    dump_stall_max = 0;
+
+  task automatic send_dump(int c);
+    dump_t d;
+    int stall;
+    for (int k = 0; k < $bits(dump_t) / 32 + 1; k++) d[k*32+:32] = $urandom;
+    d.chan = CHAN_W'(c);
+    d.gen  = nco_ch[c].gen;
+    @(posedge clk);
+    #1;
+    dump.valid = 1;
+    dump.dump = d;
+    stall = 0;
+    while (1) begin
+      @(posedge clk);
+      if (dump.ready) break;
+      stall++;
+    end
+    if (stall > dump_stall_max) dump_stall_max = stall;
+    sent_dumps.push_back(d);
+    #1;
+    dump.valid = 0;
+  endtask
+
+  // CHANNEL HELPERS
+  int unsigned tag_next[NCH];
+
+  function automatic int unsigned base(int c);
+    return CH_BASE + 'h100 * c;
+  endfunction
+
+  // staging for a legal start on channel c
+  task automatic stage_start(int c);
+    wr(base(c) + R_START_LO, 32'(time_now + 64'd4000));
+    wr(base(c) + R_START_HI, 32'((time_now + 64'd4000) >> 32));
+    wr(base(c) + R_CARR_FREQ, 32'h0100_0000);
+    wr(base(c) + R_CODE_CHIP, 32'd17);
+    wr(base(c) + R_CODE_RATE, 32'h1555_5555);  // 10.23 Mchip/s at 122.76 Msps
+    wr(base(c) + R_FLAGS, 0);
+    wr(base(c) + R_SLEW, 0);
+    wr(base(c) + R_ACQ_SEARCH, 0);
+    wr(base(c) + R_ACQ_START, 0);
+  endtask
+
+  task automatic command(int c, int op, output int tag, input logic [31:0] extra = 0);
+    tag = tag_next[c];
+    tag_next[c] = (tag_next[c] + 1) % 256;
+    wr(base(c) + R_CMD, 32'(op) | 32'(tag << 8) | extra);
+  endtask
+
+  task automatic command_resp(int c, int op, output int tag, output logic [1:0] resp);
+    tag = tag_next[c];
+    tag_next[c] = (tag_next[c] + 1) % 256;
+    write_reg(base(c) + R_CMD, 32'(op) | 32'(tag << 8), resp);
+  endtask
+
+  // wait for the completion of (c, tag) and check it
+  task automatic expect_cpl(int c, int tag, int op, cpl_e code, reason_e reason, int limit = 4000);
+    bit fields_ok;
+    int at;
+    int n = 0;
+    at = -1;
+    while (n < limit) begin
+      at = find_status(c, tag);
+      if (at != -1) break;
+      @(posedge clk);
+      n++;
+    end
+    if (at < 0) begin
+      errors++;
+      $error("channel %0d tag %0d: %s", c, tag, at == -1 ? "no completion" : "two completions");
+      return;
+    end
+    fields_ok = rx_words[at+1][11:8] == 4'(op) && rx_words[at+1][15:12] == 4'(code) &&
+                rx_words[at+1][19:16] == 4'(reason);
+    `CHECK(fields_ok,
+           $sformatf("channel %0d tag %0d op %0d: completion %0d reason %0d, expected %0d %0d", c,
+                     tag, op, rx_words[at+1][15:12], rx_words[at+1][19:16], code, reason))
+    `CHECK(rx_words[at][55:48] == 8'd3, "status record length")
+  endtask
+
+  task automatic expect_state(int c, chan_state_e state);
+    logic [31:0] v;
+    rd(base(c) + R_STATE, v);
+    `CHECK(v[1:0] == state, $sformatf("channel %0d state %0d, expected %0d", c, v[1:0], state))
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // RESET VALUES AND ACCESS TYPES
+  task automatic test_registers();
+    logic [31:0] v;
+    logic [1:0] resp;
+    int unsigned unmapped[$];
+
+    foreach (reg_map[n]) begin
+      read_reg(reg_map[n].addr, v, resp);
+      `CHECK(resp == 2'b00, $sformatf("read 0x%0h answered %0d", reg_map[n].addr, resp))
+      if (!reg_map[n].live || reg_map[n].access != ACC_RO) begin
+        if (!(reg_map[n].live && reg_map[n].access == ACC_RW)) begin
+          `CHECK(v == reg_map[n].reset, $sformatf("reset of 0x%0h is 0x%0h, expected 0x%0h",
+                                                  reg_map[n].addr, v, reg_map[n].reset))
+        end
+      end
+    end
+
+    // read-write with byte strobes
+    foreach (reg_map[n]) begin
+      if (reg_map[n].access == ACC_RW && (reg_map[n].addr < CH_BASE || reg_map[n].addr < base(
+              2
+          ) || reg_map[n].addr >= base(
+              NCH - 1
+          ))) begin
+        logic [31:0] old;
+        logic [31:0] data;
+        logic [ 3:0] strb;
+        logic [31:0] bytes;
+        rd(reg_map[n].addr, old);
+        data  = $urandom;
+        strb  = 4'($urandom_range(1, 15));
+        bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+        write_reg(reg_map[n].addr, data, resp, strb);
+        `CHECK(resp == 2'b00, "RW write answered an error")
+        rd(reg_map[n].addr, v);
+        `CHECK(v == ((old & ~(bytes & reg_map[n].mask)) | (data & bytes & reg_map[n].mask)),
+               $sformatf("0x%0h read 0x%0h after writing 0x%0h strobes %b over 0x%0h",
+                         reg_map[n].addr, v, data, strb, old))
+        write_reg(reg_map[n].addr, reg_map[n].reset, resp);
+      end
+    end
+
+    // read-only and write-only registers
+    write_reg('h000, 32'h1234_5678, resp);
+    rd('h000, v);
+    `CHECK(v == 32'h4C41_4F45, "ID changed by a write")
+    write_reg(base(3) + R_CPL_COUNT, 32'h55, resp);
+    rd(base(3) + R_CPL_COUNT, v);
+    `CHECK(v == 0, "CPL_COUNT changed by a write")
+    rd('h008, v);
+    `CHECK(v == 0, "CTRL does not read 0")
+
+    // unmapped addresses
+    for (int unsigned a = 0; a < 'h100; a += 4) if (!mapped(a)) unmapped.push_back(a);
+    for (int unsigned a = 'h100; a < 'h200; a += 4) if (!mapped(a)) unmapped.push_back(a);
+    unmapped.push_back('h200);
+    unmapped.push_back('h204);
+    unmapped.push_back('h208);
+    unmapped.push_back('h300);
+    unmapped.push_back('h0FFC);
+    for (int unsigned a = 0; a < 'h100; a += 4)
+      if (!mapped(base(5) + a)) unmapped.push_back(base(5) + a);
+    unmapped.push_back(base(NCH));
+    unmapped.push_back(base(NCH) + R_STATE);
+    unmapped.push_back('h3FFC);
+    foreach (unmapped[n]) begin
+      if (mapped(unmapped[n])) continue;
+      read_reg(unmapped[n], v, resp);
+      `CHECK(resp == 2'b10 && v == 0, $sformatf(
+             "unmapped read 0x%0h answered %0d data 0x%0h", unmapped[n], resp, v))
+      write_reg(unmapped[n], '1, resp);
+      `CHECK(resp == 2'b10, $sformatf("unmapped write 0x%0h answered %0d", unmapped[n], resp))
+    end
+    rd(base(5) + R_CODE_LEN, v);
+    `CHECK(v == 10230, "an unmapped write changed a register")
+  endtask
+
+  // a read and a write of one register accepted in one cycle
+  task automatic test_same_cycle();
+    logic [31:0] v;
+    logic        aw_done;
+    logic        ar_done;
+    wr(base(1) + R_CARR_PHASE, 32'h1111_1111);
+    @(posedge clk);
+    #1;
+    axil.awvalid = 1;
+    axil.wvalid  = 1;
+    axil.awaddr  = 14'(base(1) + R_CARR_PHASE);
+    axil.wdata   = 32'h2222_2222;
+    axil.wstrb   = 4'hF;
+    axil.arvalid = 1;
+    axil.araddr  = 14'(base(1) + R_CARR_PHASE);
+    @(posedge clk);
+    `CHECK(axil.awready && axil.arready, "read and write not accepted together")
+    #1;
+    axil.awvalid = 0;
+    axil.wvalid = 0;
+    axil.arvalid = 0;
+    axil.bready = 1;
+    axil.rready = 1;
+    aw_done = 0;
+    ar_done = 0;
+    while (!(aw_done && ar_done)) begin
+      @(posedge clk);
+      if (axil.bvalid) aw_done = 1;
+      if (axil.rvalid) begin
+        ar_done = 1;
+        v = axil.rdata;
+      end
+    end
+    #1;
+    axil.bready = 0;
+    axil.rready = 0;
+    `CHECK(v == 32'h1111_1111, $sformatf("same-cycle read returned 0x%0h", v))
+    rd(base(1) + R_CARR_PHASE, v);
+    `CHECK(v == 32'h2222_2222, "same-cycle write lost")
+    wr(base(1) + R_CARR_PHASE, 0);
+  endtask
+
+  // INTERRUPTS, TIME AND INTAKE SETTINGS
+  task automatic test_irq();
+    logic [31:0] v;
+    wr('h020, '1);
+    wr('h024, 32'h1FF);
+    wait_cycles(4);
+    `CHECK(!irq, "irq with no status")
+    @(posedge clk);
+    #1;
+    intake_csr.hist_done = 1;
+    nco.meas_done        = 1;
+    nco.late_update[4]   = 1;
+    @(posedge clk);
+    #1;
+    intake_csr.hist_done = 0;
+    nco.meas_done        = 0;
+    nco.late_update[4]   = 0;
+    wait_cycles(4);
+    rd('h020, v);
+    `CHECK(v[7] && v[6] && v[4], $sformatf("IRQ_STATUS 0x%0h", v))
+    rd('h048, v);
+    `CHECK(v == 32'h10, $sformatf("LATE_CHANNELS 0x%0h", v))
+    rd('h028, v);
+    `CHECK(v[2], "late update sticky")
+    rd('h044, v);
+    `CHECK(v == 1, "MEAS_COUNT")
+    `CHECK(irq, "irq not raised")
+    wr('h024, 32'h0);
+    wait_cycles(3);
+    `CHECK(!irq, "irq with everything disabled")
+    wr('h024, 32'h80);
+    wait_cycles(3);
+    `CHECK(irq, "irq with the histogram bit enabled")
+    wr('h020, 32'h80);
+    wait_cycles(3);
+    `CHECK(!irq, "irq after the bit was cleared")
+    rd('h020, v);
+    `CHECK(!v[7] && v[6], "W1C cleared the wrong bits")
+    wr('h048, 32'h10);
+    rd('h048, v);
+    `CHECK(v == 0, "LATE_CHANNELS not cleared")
+    wr('h020, '1);
+    wr('h028, '1);
+    wr('h024, 0);
+
+    // overrun count and clear
+    @(posedge clk);
+    #1;
+    intake_csr.overrun_count = 32'd3;
+    wait_cycles(3);
+    rd('h104, v);
+    `CHECK(v == 3, "OVERRUN_COUNT")
+    rd('h028, v);
+    `CHECK(v[0], "overrun sticky")
+    fork
+      begin
+        @(posedge intake_csr.overrun_clear);
+        #1;
+        intake_csr.overrun_count = 0;
+      end
+      wr('h104, 0);
+    join
+    wr('h028, '1);
+    wr('h020, '1);
+
+    // time and time load
+    rd('h010, v);
+    `CHECK(time_now[31:0] - v < 32'd50, "TIME_LO")
+    wr('h018, 32'hDEAD_BEEF);
+    wr('h01C, 32'h0000_0012);
+    `CHECK(nco.time_load_value == 64'h0000_0012_DEAD_BEEF, "time load value")
+    fork
+      begin
+        @(posedge clk iff (axil.awvalid && axil.awready));
+        @(posedge clk);
+        `CHECK(intake_csr.time_load && !intake_csr.soft_strobe,
+               "time load pulse one cycle after the write")
+        @(posedge clk);
+        `CHECK(!intake_csr.time_load, "time load pulse longer than a cycle")
+      end
+      wr('h008, 32'h2);
+    join
+    fork
+      begin
+        @(posedge clk iff (axil.awvalid && axil.awready));
+        @(posedge clk);
+        `CHECK(intake_csr.soft_strobe && !intake_csr.time_load,
+               "measurement pulse one cycle after the write")
+      end
+      wr('h008, 32'h1);
+    join
+    wr('h100, 32'h0005_0607);
+    `CHECK(intake_csr.dc_shift == 7 && intake_csr.rq_shift == 6 && intake_csr.hist_log2 == 5,
+           "intake settings")
+    wr('h100, 32'h000C_0300);
+  endtask
+
+  // COMMANDS IN EVERY STATE
+  typedef enum int {
+    CLS_LEGAL    = 0,
+    CLS_RESERVED = 1,
+    CLS_RANGE    = 2
+  } class_e;
+
+  // Put channel c into the state, with the command that did it still in flight for ACQUIRING
+  // and PULL_IN. Returns the tag of that command, -1 when none.
+  task automatic enter_state(int c, chan_state_e state, output int tag);
+    int t;
+    tag = -1;
+    case (state)
+      ST_IDLE: ;
+      ST_ACQUIRING: begin
+        stage_start(c);
+        acq_hold = 1;
+        command(c, OP_ACQUIRE, t);
+        tag = t;
+        wait_cycles(40);
+      end
+      ST_PULL_IN: begin
+        stage_start(c);
+        command(c, OP_TRACK_JOINT, t);
+        tag = t;
+        wait_cycles(120);
+      end
+      ST_TRACKING: begin
+        stage_start(c);
+        command(c, OP_TRACK_JOINT, t);
+        wait_cycles(120);
+        send_report(c, RPT_LOCK);
+        expect_cpl(c, t, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
+      end
+    endcase
+    expect_state(c, state);
+  endtask
+
+  // stage a command of the class, returns extra CMD bits
+  task automatic stage_class(int c, int op, class_e cls, output logic [31:0] extra);
+    extra = 0;
+    stage_start(c);
+    wr(base(c) + R_INTEG, 32'h0001_0101);
+    if (cls == CLS_RESERVED) begin
+      if ($urandom_range(0, 1)) extra = 32'h10;
+      else wr(base(c) + R_FLAGS, 32'h20);
+    end else if (cls == CLS_RANGE) begin
+      case (op)
+        OP_ACQUIRE: wr(base(c) + R_ACQ_SEARCH, 32'h0300_0000);
+        OP_RETUNE:  wr(base(c) + R_SLEW, 32'h0100_0001);
+        default: begin
+          if (op != OP_RELEASE) begin
+            if ($urandom_range(0, 1)) wr(base(c) + R_INTEG, 32'h0001_0100);
+            else wr(base(c) + R_SPACING, 32'h0040_4007);
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // expected completion of a new command evaluated in a state (after any in-flight one ended)
+  function automatic void expect_outcome(chan_state_e state, int op, class_e cls, output cpl_e code,
+                                         output reason_e reason, output chan_state_e next,
+                                         output bit in_flight);
+    bit running;
+    running   = state == ST_PULL_IN || state == ST_TRACKING;
+    in_flight = 0;
+    reason    = RSN_NONE;
+    code      = CPL_DONE;
+    next      = running ? state : ST_IDLE;
+    if (cls == CLS_RESERVED) begin
+      code   = CPL_REJECTED;
+      reason = RSN_RESERVED;
+    end else if ((op == OP_ACQUIRE && running) || (op == OP_RETUNE && !running)) begin
+      code   = CPL_REJECTED;
+      reason = RSN_ILLEGAL;
+    end else if (op == OP_ACQUIRE && !ACQ) begin
+      code   = CPL_REJECTED;
+      reason = RSN_NO_ACQ;
+    end else if (op == OP_RELEASE) begin
+      next = ST_IDLE;
+    end else if (cls == CLS_RANGE) begin
+      code   = CPL_REJECTED;
+      reason = RSN_RANGE;
+    end else begin
+      in_flight = 1;
+      if (op == OP_ACQUIRE) next = ST_ACQUIRING;
+      else next = ST_PULL_IN;
+    end
+  endfunction
+
+  task automatic test_command_matrix();
+    int c;
+    c = 0;
+    for (int s = 0; s < 4; s++) begin
+      if (s == ST_ACQUIRING && !ACQ) continue;
+      for (int op = 1; op <= 6; op++) begin
+        for (int k = 0; k < 3; k++) begin
+          int                 old_tag;
+          int                 tag;
+          logic        [31:0] extra;
+          cpl_e               code;
+          reason_e            reason;
+          chan_state_e        next;
+          bit                 in_flight;
+          logic        [31:0] v;
+
+          c = (c + 1) % NCH;
+          enter_state(c, chan_state_e'(s), old_tag);
+          stage_class(c, op, class_e'(k), extra);
+          command(c, op, tag, extra);
+          if (old_tag >= 0) begin
+            expect_cpl(c, old_tag, (s == ST_ACQUIRING) ? OP_ACQUIRE : OP_TRACK_JOINT,
+                       CPL_SUPERSEDED, RSN_NONE);
+          end
+          acq_hold = 0;
+          expect_outcome(chan_state_e'(s), op, class_e'(k), code, reason, next, in_flight);
+          if (!in_flight) begin
+            expect_cpl(c, tag, op, code, reason);
+            if (op == OP_RELEASE || code != CPL_DONE) expect_state(c, next);
+          end else begin
+            if (op == OP_RETUNE) begin
+              expect_cpl(c, tag, op, CPL_DONE, RSN_NONE);
+            end else if (op == OP_ACQUIRE) begin
+              acq_outcome = 1;
+              expect_cpl(c, tag, op, CPL_FAILED, RSN_NO_DETECTION);
+              acq_outcome = 0;
+            end else begin
+              wait_cycles(100);
+              send_report(c, RPT_LOCK);
+              expect_cpl(c, tag, op, CPL_DONE, RSN_NONE);
+              expect_state(c, ST_TRACKING);
+              rd(base(c) + R_STATE, v);
+              `CHECK(v[3:2] == op - OP_TRACK_JOINT, "mode after the track command")
+            end
+          end
+
+          // back to idle
+          wr(base(c) + R_FLAGS, 0);
+          command(c, OP_RELEASE, tag);
+          expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+          expect_state(c, ST_IDLE);
+          wr(base(c) + R_SPACING, 32'h0040_400D);
+          wr(base(c) + R_INTEG, 32'h0001_0101);
+          wr(base(c) + R_FLAGS, 0);
+        end
+      end
+    end
+  endtask
+
+  // RANGE CHECKS OF A START
+  typedef struct {
+    int unsigned addr;
+    logic [31:0] value;
+  } write_t;
+
+  task automatic test_start_ranges();
+    int c = 7;
+    int tag;
+    write_t cases[$];
+
+    cases.push_back('{base(c) + R_CODE_LEN, 32'd0});  // L below 1
+    cases.push_back('{base(c) + R_SEC_LEN, 32'h6404_6400});  // an LS of 0
+    cases.push_back('{base(c) + R_SC_LEVEL, 32'h05});  // level above 4
+    cases.push_back('{base(c) + R_SPACING, 32'h0040_4081});  // half spacing above 128
+    cases.push_back('{base(c) + R_INTEG, 32'h0001_0001});  // N_EXT of 0
+    cases.push_back('{base(c) + R_INTEG, 32'h0001_8101});  // N_EXT above 128
+    cases.push_back('{base(c) + R_CODE_CHIP, 32'd10230});  // chip index not below L
+    cases.push_back('{base(c) + R_CODE_LEN, 32'd100});  // dump shorter than 4096 samples
+    cases.push_back('{base(c) + R_INTEG, 32'h0003_0103});  // DATA_EN with N_INT not a power of two
+    foreach (cases[n]) begin
+      stage_start(c);
+      wr(cases[n].addr, cases[n].value);
+      command(c, OP_TRACK_E5A, tag);
+      expect_cpl(c, tag, OP_TRACK_E5A, CPL_REJECTED, RSN_RANGE);
+      wr(base(c) + R_CODE_LEN, 10230);
+      wr(base(c) + R_SEC_LEN, 32'h6404_6414);
+      wr(base(c) + R_SC_LEVEL, 32'h24);
+      wr(base(c) + R_SPACING, 32'h0040_400D);
+      wr(base(c) + R_INTEG, 32'h0001_0101);
+    end
+
+    // start sample in the past and beyond the range
+    stage_start(c);
+    wr(base(c) + R_START_LO, 32'(time_now - 10));
+    wr(base(c) + R_START_HI, 32'((time_now - 10) >> 32));
+    command(c, OP_TRACK_JOINT, tag);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_REJECTED, RSN_RANGE);
+    stage_start(c);
+    wr(base(c) + R_START_HI, 32'((time_now + 64'h1_0000_1000) >> 32));
+    command(c, OP_TRACK_JOINT, tag);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_REJECTED, RSN_RANGE);
+
+    // a dump too long: L = 16384, N_INT = 255 at a low code rate
+    stage_start(c);
+    wr(base(c) + R_CODE_LEN, 16384);
+    wr(base(c) + R_INTEG, 32'h0001_01FF);
+    wr(base(c) + R_CODE_RATE, 32'h0100_0000);
+    command(c, OP_TRACK_JOINT, tag);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_REJECTED, RSN_RANGE);
+    wr(base(c) + R_CODE_LEN, 10230);
+    wr(base(c) + R_INTEG, 32'h0001_0101);
+
+    // an in-range start with a supplied secondary phase
+    stage_start(c);
+    wr(base(c) + R_FLAGS, 1);
+    wr(base(c) + R_SEC_PHASE, 32'h6303_6313);
+    command(c, OP_TRACK_E5B, tag);
+    wait_cycles(150);
+    expect_state(c, ST_PULL_IN);
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, tag, OP_TRACK_E5B, CPL_DONE, RSN_NONE);
+    command(c, OP_RELEASE, tag);
+    expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    wr(base(c) + R_FLAGS, 0);
+  endtask
+
+  // TRACKING EVENTS
+  task automatic test_tracking();
+    int c = 11;
+    int tag;
+    int t2;
+    logic [31:0] v;
+    int n_event;
+    loop_cfg_t lc;
+
+    // commit, lock, loss, sync and C/N0
+    wr(base(c) + R_REC_EN, 32'h8);
+    wr(base(c) + R_LOOP0 + 8, 32'hCAFE_0002);
+    stage_start(c);
+    command(c, OP_TRACK_E5A, tag);
+    wait_cycles(150);
+    n_event = record_count(REC_EVENT, c);
+    send_report(c, RPT_LOCK, 0, 77);  // stale generation, ignored
+    wait_cycles(20);
+    expect_state(c, ST_PULL_IN);
+    `CHECK(record_count(REC_EVENT, c) == n_event, "event record for a stale report")
+    send_report(c, RPT_LOCK, 32'h5);
+    expect_cpl(c, tag, OP_TRACK_E5A, CPL_DONE, RSN_NONE);
+    expect_state(c, ST_TRACKING);
+    send_report(c, RPT_CN0, 32'h2D80);
+    send_report(c, RPT_SYNC);
+    send_report(c, RPT_LOSS, 32'h9);
+    wait_cycles(60);
+    expect_state(c, ST_PULL_IN);
+    rd(base(c) + R_CN0, v);
+    `CHECK(v == 32'h2D80, "CN0 register")
+    rd(base(c) + R_STATE, v);
+    `CHECK(v[16] && !v[17] && v[15:8] == nco_ch[c].gen, $sformatf("STATE 0x%0h", v))
+    `CHECK(record_count(REC_EVENT, c) == n_event + 3, "event records for lock, sync and loss")
+    foreach (rx_start[k]) begin
+      if (rx_words[rx_start[k]][63:60] == REC_EVENT && rx_words[rx_start[k]][47:40] == c &&
+          rx_words[rx_start[k]+2][7:0] == EVT_LOSS) begin
+        `CHECK(rx_words[rx_start[k]+2][63:32] == 32'h9, "loss event value")
+        `CHECK(rx_words[rx_start[k]+1] == 64'h0000_0100_0000_0000 + c, "loss event time")
+        `CHECK(rx_words[rx_start[k]][55:48] == 3, "loss event length")
+      end
+    end
+
+    // committed loop settings
+    @(posedge clk);
+    #1;
+    loop_cfg.rd_chan = CHAN_W'(c);
+    @(posedge clk);
+    @(posedge clk);
+    lc = loop_cfg.rd_data;
+    `CHECK(lc.word[2] == 32'hCAFE_0002 && lc.mode == MODE_E5A && lc.n_int == 1,
+           "committed loop settings")
+
+    // retune commits on its boundary, then a mode change
+    stage_start(c);
+    wr(base(c) + R_SLEW, 32'h00FF_FFFF);
+    wr(base(c) + R_CODE_RATE, 32'h1555_0000);
+    command(c, OP_RETUNE, tag);
+    expect_cpl(c, tag, OP_RETUNE, CPL_DONE, RSN_NONE);
+    `CHECK(nco_ch[c].cfg.slew == 26'h0FF_FFFF && nco_ch[c].cfg.code_rate == 32'h1555_0000,
+           "retune request settings")
+    wr(base(c) + R_LOOP0 + 8, 32'hCAFE_0003);
+    command(c, OP_TRACK_JOINT, t2);
+    wait_cycles(120);
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, t2, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
+    `CHECK(nco_last_req[$].kind == NREQ_MODE, "mode change request")
+    @(posedge clk);
+    #1;
+    loop_cfg.rd_chan = CHAN_W'(c);
+    @(posedge clk);
+    @(posedge clk);
+    lc = loop_cfg.rd_data;
+    `CHECK(lc.word[2] == 32'hCAFE_0003 && lc.mode == MODE_JOINT, "loop settings of the mode change")
+
+    // retune superseded while armed, and one found committed by the cancel
+    hold_commits = 1;
+    command(c, OP_RETUNE, tag);
+    wait_cycles(40);
+    command(c, OP_RELEASE, t2);
+    expect_cpl(c, tag, OP_RETUNE, CPL_SUPERSEDED, RSN_NONE);
+    expect_cpl(c, t2, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_state(c, ST_IDLE);
+    hold_commits = 0;
+
+    stage_start(c);
+    command(c, OP_TRACK_JOINT, tag);
+    wait_cycles(120);
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
+    hold_commits   = 1;
+    cancel_commits = 1;
+    command(c, OP_RETUNE, tag);
+    wait_cycles(40);
+    command(c, OP_RELEASE, t2);
+    expect_cpl(c, tag, OP_RETUNE, CPL_DONE, RSN_NONE);
+    expect_cpl(c, t2, OP_RELEASE, CPL_DONE, RSN_NONE);
+    hold_commits   = 0;
+    cancel_commits = 0;
+
+    // pull-in limit
+    wr(base(c) + R_PULL_IN, 3);
+    stage_start(c);
+    command(c, OP_TRACK_JOINT, tag);
+    wait_cycles(120);
+    repeat (3) send_dump(c);
+    wait_cycles(30);
+    expect_state(c, ST_PULL_IN);
+    send_dump(c);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_FAILED, RSN_LOSS_OF_LOCK);
+    expect_state(c, ST_IDLE);
+    `CHECK(nco_last_req[$].kind == NREQ_RELEASE, "release after the pull-in limit")
+    wr(base(c) + R_PULL_IN, 0);
+
+    // time load drops an armed start
+    fail_next_start = 1;
+    stage_start(c);
+    command(c, OP_TRACK_JOINT, tag);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_FAILED, RSN_TIME_LOAD);
+    expect_state(c, ST_IDLE);
+    fail_next_start = 0;
+    wr(base(c) + R_REC_EN, 0);
+  endtask
+
+  // ACQUISITION
+  task automatic test_acquisition();
+    int c = 13;
+    int tag;
+    int t2;
+    int n_acq;
+    int at;
+    logic [31:0] v;
+    logic [31:0] count_before;
+
+    stage_start(c);
+    wr(base(c) + R_ACQ_SEARCH, 32'h2413_2A02);
+    wr(base(c) + R_ACQ_START, 32'd300);
+    wr(base(c) + R_ACQ_BIN, 32'h0000_4000);
+    wr(base(c) + R_ACQ_TEST, 32'h30);
+    wr(base(c) + R_FLAGS, 1);
+    wr(base(c) + R_SEC_PHASE, 32'h2202_0504);
+    if (!ACQ) begin
+      command(c, OP_ACQUIRE, tag);
+      expect_cpl(c, tag, OP_ACQUIRE, CPL_REJECTED, RSN_NO_ACQ);
+      return;
+    end
+
+    // detection and handoff
+    rd('h204, count_before);
+    n_acq = record_count(REC_ACQ);
+    acq_outcome = 0;
+    acq_requests = 0;
+    command(c, OP_ACQUIRE, tag);
+    for (int n = 0; n < 200 && acq_requests == 0; n++) @(posedge clk);
+    `CHECK(acq_last_req.chan == c, "acquisition request fields")
+    `CHECK(acq_last_req.tag == 8'(tag), "acquisition request fields")
+    `CHECK(acq_last_req.blocks_m1 == 2, "acquisition request fields")
+    `CHECK(acq_last_req.bins_m1 == 6'h2A, "acquisition request fields")
+    `CHECK(acq_last_req.tcoh_m1 == 3, "acquisition request fields")
+    `CHECK(acq_last_req.nnc_m1 == 1, "acquisition request fields")
+    `CHECK(acq_last_req.stages == 0, "acquisition request fields")
+    `CHECK(acq_last_req.sideband == 1, "acquisition request fields")
+    `CHECK(acq_last_req.mode == 2, "acquisition request fields")
+    `CHECK(acq_last_req.start_chip == 300, "acquisition request fields")
+    `CHECK(acq_last_req.bin_step == 32'h4000, "acquisition request fields")
+    `CHECK(acq_last_req.ratio == 8'h30, "acquisition request fields")
+    `CHECK(acq_last_req.sec_valid, "acquisition request fields")
+    `CHECK(acq_last_req.sec_phase == 7'h22, "acquisition request fields")
+    `CHECK(acq_last_req.sec_len == 8'd100, "acquisition request fields")
+    `CHECK(acq_last_req.code_len == 10230, "acquisition request fields")
+    `CHECK(acq_last_req.carr_freq == 32'h0100_0000, "acquisition request fields")
+    `CHECK(acq_last_req.code_rate == 32'h1555_5555, "acquisition request fields")
+    expect_state(c, ST_ACQUIRING);
+    expect_cpl(c, tag, OP_ACQUIRE, CPL_DONE, RSN_NONE);
+    `CHECK(nco_ch[c].cfg.start_time == acq_time_at, "handoff start request")
+    `CHECK(nco_ch[c].cfg.code_chip == 14'h123, "handoff start request")
+    `CHECK(nco_ch[c].cfg.code_frac == 32'hABCD_0000, "handoff start request")
+    `CHECK(nco_ch[c].cfg.mode == MODE_E5B, "handoff start request")
+    `CHECK(!nco_ch[c].cfg.sec_valid, "handoff start request")
+    expect_state(c, ST_PULL_IN);
+    `CHECK(record_count(REC_ACQ) == n_acq + 1, "acquisition record")
+    at = rx_start[$];
+    foreach (rx_start[k]) if (rx_words[rx_start[k]][63:60] == REC_ACQ) at = rx_start[k];
+    `CHECK(rx_words[at][55:48] == 6, "acquisition record fields")
+    `CHECK(rx_words[at+1] == acq_time_at, "acquisition record fields")
+    `CHECK(rx_words[at+2] == {32'hABCD_0000, 32'h123}, "acquisition record fields")
+    `CHECK(rx_words[at+3] == {32'h0876_5432, 32'h0012_3456}, "acquisition record fields")
+    `CHECK(rx_words[at+4] == {6'h0, 1'b0, 1'b1, 2'h0, 6'h2A, 6'h0, 10'h155, 16'h0321, 16'h4321},
+           "acquisition record fields")
+    `CHECK(rx_words[at+5] == 64'(tag), "acquisition record fields")
+    command(c, OP_RELEASE, tag);
+    expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+
+    // no detection, range error
+    acq_outcome = 1;
+    command(c, OP_ACQUIRE, tag);
+    expect_cpl(c, tag, OP_ACQUIRE, CPL_FAILED, RSN_NO_DETECTION);
+    expect_state(c, ST_IDLE);
+    acq_outcome = 2;
+    command(c, OP_ACQUIRE, tag);
+    expect_cpl(c, tag, OP_ACQUIRE, CPL_REJECTED, RSN_RANGE);
+    expect_state(c, ST_IDLE);
+    acq_outcome = 0;
+
+    // superseded by a release, with a late result that must not hand off
+    acq_hold = 1;
+    command(c, OP_ACQUIRE, tag);
+    wait_cycles(30);
+    command(c, OP_RELEASE, t2);
+    expect_cpl(c, tag, OP_ACQUIRE, CPL_SUPERSEDED, RSN_NONE);
+    expect_cpl(c, t2, OP_RELEASE, CPL_DONE, RSN_NONE);
+    acq_hold = 0;
+    wait_cycles(200);
+    expect_state(c, ST_IDLE);
+
+    // handoff armed, then released before the start commits
+    hold_commits = 1;
+    command(c, OP_ACQUIRE, tag);
+    wait_cycles(150);
+    expect_state(c, ST_PULL_IN);
+    command(c, OP_RELEASE, t2);
+    expect_cpl(c, tag, OP_ACQUIRE, CPL_SUPERSEDED, RSN_NONE);
+    expect_cpl(c, t2, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_state(c, ST_IDLE);
+    hold_commits = 0;
+    rd('h204, v);
+    `CHECK(v == count_before + 4, $sformatf("ACQ_COUNT %0d from %0d", v, count_before))
+    wr(base(c) + R_FLAGS, 0);
+  endtask
+
+  // QUEUE FULL AND CODE OWNERSHIP
+  task automatic test_queue_full();
+    int c = 17;
+    int tag[5];
+    logic [1:0] resp;
+    logic [31:0] v;
+
+    wr('h028, '1);
+    wr('h020, '1);
+    busy_request[c] = 1'b1;
+    wait_cycles(4);
+    `CHECK(code_ctl.code_busy[c], "burst did not start on an idle channel")
+    for (int n = 0; n < 5; n++) command_resp(c, OP_RELEASE, tag[n], resp);
+    `CHECK(resp == 2'b10, "fifth command accepted")
+    rd(base(c) + R_STATE, v);
+    `CHECK(v[6:4] == 4 && v[18], $sformatf("STATE 0x%0h with a full queue", v))
+    rd('h028, v);
+    `CHECK(v[1], "queue-full sticky")
+    rd('h020, v);
+    `CHECK(v[2], "queue-full interrupt status")
+    wait_cycles(100);
+    `CHECK(find_status(c, tag[0]) == -1, "command evaluated during a code burst")
+    busy_request[c] = 1'b0;
+    for (int n = 0; n < 4; n++) expect_cpl(c, tag[n], OP_RELEASE, CPL_DONE, RSN_NONE);
+    `CHECK(find_status(c, tag[4]) == -1, "refused command completed")
+    wr(base(c) + R_STATE, 32'h4_0000);
+    rd(base(c) + R_STATE, v);
+    `CHECK(!v[18], "queue-full sticky not cleared")
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v >= 4, "CPL_COUNT")
+    rd(base(c) + R_LAST_STATUS, v);
+    `CHECK(v == {12'h0, 4'(RSN_NONE), 4'(CPL_DONE), 4'(OP_RELEASE), 8'(tag[3])},
+           $sformatf("LAST_STATUS 0x%0h", v))
+
+    // a queued command takes the code memory away from the loader
+    command(c, OP_RELEASE, tag[0]);
+    @(posedge clk);
+    `CHECK(!code_ctl.code_idle[c], "code_idle high with a command queued")
+    expect_cpl(c, tag[0], OP_RELEASE, CPL_DONE, RSN_NONE);
+    wait_cycles(5);
+    `CHECK(code_ctl.code_idle[c], "code_idle low on an idle channel with an empty queue")
+  endtask
+
+  // EVALUATION BOUND
+  task automatic test_bound();
+    int c = 19;
+    int tag;
+    longint unsigned t0;
+    int at;
+    wait_cycles(200);
+    fast_bus = 1;
+    command(c, 0, tag);  // reserved opcode
+    t0 = cycle;
+    while (find_status(c, tag) == -1 && cycle - t0 < 1000) @(posedge clk);
+    `CHECK(cycle - t0 <= EVAL_BOUND, $sformatf("rejection took %0d cycles", cycle - t0))
+    fast_bus = 0;
+    expect_cpl(c, tag, 0, CPL_REJECTED, RSN_RESERVED);
+  endtask
+
+  // RECORDS WITH THE STREAM HELD OFF
+  task automatic test_records();
+    int tags[$];
+    int chans[$];
+    int tag;
+    int dumps_before;
+    int dump_records_before;
+    logic [31:0] v;
+    logic [31:0] drops;
+    int n_meas;
+
+    wr('h030, 0);
+    wr('h038, 0);
+    wr('h03C, 0);
+
+    // a dump record checked field by field
+    wr(base(2) + R_REC_EN, 32'hF);
+    send_dump(2);
+    wait_cycles(60);
+    begin
+      int at;
+      dump_t d;
+      at = rx_start[$];
+      d  = sent_dumps[$];
+      `CHECK(
+          rx_words[at][63:60] == REC_DUMP && rx_words[at][55:48] == 17 &&
+             rx_words[at][47:40] == 2 && rx_words[at][39:32] == d.gen,
+          "dump header")
+      `CHECK(rx_words[at+1] == d.time_at, "dump time")
+      `CHECK(
+          rx_words[at+2] == {4'h0, d.sec_idx[3], d.sec_idx[2], d.sec_idx[1], d.sec_idx[0],
+                                9'h0, d.sec_wipe, d.sat, d.first, d.count},
+          "dump word 2")
+      `CHECK(rx_words[at+3] == {d.code_rate, d.carr_freq}, "dump word 3")
+      for (int t = 0; t < 13; t++) begin
+        `CHECK(rx_words[at+4+t] == {32'(signed'(d.taps[t].q)), 32'(signed'(d.taps[t].i))},
+               $sformatf("dump tap %0d", t))
+      end
+    end
+
+    // symbol record
+    send_symbol(2);
+    wait_cycles(40);
+    begin
+      int at;
+      at = rx_start[$];
+      `CHECK(
+          rx_words[at][63:60] == REC_SYMBOL && rx_words[at][55:48] == 5 &&
+             rx_words[at+1] == 64'h0000_0200_0000_0002 && rx_words[at+2] == 1 &&
+             rx_words[at+3] == -64'sd5 && rx_words[at+4] == 64'd77,
+          "symbol record")
+    end
+
+    // measurement records for running channels with them enabled
+    begin
+      int c = 2;
+      stage_start(c);
+      command(c, OP_TRACK_JOINT, tag);
+      wait_cycles(150);
+      n_meas = record_count(REC_MEAS);
+      @(posedge clk);
+      #1;
+      nco.meas_done = 1;
+      nco.meas_time = 64'h0000_0300_0000_0001;
+      @(posedge clk);
+      #1;
+      nco.meas_done = 0;
+      wait_cycles(400);
+      `CHECK(record_count(REC_MEAS) == n_meas + 1, "one measurement record")
+      foreach (rx_start[k]) begin
+        int at;
+        at = rx_start[k];
+        if (rx_words[at][63:60] == REC_MEAS) begin
+          `CHECK(rx_words[at][55:48] == 7, "measurement record")
+          `CHECK(rx_words[at][47:40] == c, "measurement record")
+          `CHECK(rx_words[at+1] == 64'h0000_0300_0000_0001, "measurement record")
+          `CHECK(rx_words[at+2] == {32'h1000_0002, 32'h2000_0002}, "measurement record")
+          `CHECK(rx_words[at+3] == {18'h0, 14'h102, 32'h5000_0002}, "measurement record")
+          `CHECK(rx_words[at+4] == {32'h6000_0002, 32'h3000_0002}, "measurement record")
+          `CHECK(rx_words[at+5] == {4'h0, 7'd4, 7'd3, 7'd2, 7'd2, 32'h7000_0002},
+                 "measurement record")
+          `CHECK(rx_words[at+6][17:16] == ST_PULL_IN, "measurement record")
+        end
+      end
+      command(c, OP_RELEASE, tag);
+      expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    end
+
+    // status records are kept with the stream held off while dumps are dropped
+    hold_stream = 1;
+    wait_cycles(10);
+    dumps_before        = sent_dumps.size();
+    dump_records_before = record_count(REC_DUMP);
+    // dumps fill the FIFO first, so every status record below has to wait for space
+    repeat (40) send_dump(2);
+    for (int c = 0; c < NCH; c++) begin
+      for (int n = 0; n < 4; n++) begin
+        command(c, 9, tag);  // reserved opcode, rejected
+        tags.push_back(tag);
+        chans.push_back(c);
+      end
+    end
+    wait_cycles(300);
+    hold_stream = 0;
+    wait_cycles(3000);
+    foreach (tags[n]) expect_cpl(chans[n], tags[n], 9, CPL_REJECTED, RSN_RESERVED);
+    rd('h030, drops);
+    `CHECK(drops > 0, "no dump dropped with the stream held off")
+    `CHECK(record_count(REC_DUMP
+               ) - dump_records_before + int'(drops) == sent_dumps.size() - dumps_before,
+               $sformatf("dump records %0d and drops %0d against %0d dumps", record_count(REC_DUMP
+                         ) - dump_records_before, drops, sent_dumps.size() - dumps_before))
+    `CHECK(dump_stall_max <= 24, $sformatf("dump port stalled %0d cycles", dump_stall_max))
+    rd('h028, v);
+    `CHECK(v[3], "record-dropped sticky")
+    wr('h030, 0);
+    rd('h030, v);
+    `CHECK(v == 0, "DROP_DUMP not cleared")
+    wr(base(2) + R_REC_EN, 0);
+  endtask
+
+  // every command completes once: no (channel, tag) pair has two status records
+  task automatic check_unique();
+    int seen[int];
+    foreach (rx_start[k]) begin
+      logic [63:0] h;
+      h = rx_words[rx_start[k]];
+      if (h[63:60] == REC_STATUS) begin
+        int key;
+        key = int'(h[47:40]) * 256 + int'(rx_words[rx_start[k]+1][7:0]);
+        `CHECK(!seen.exists(key), $sformatf("two completions for channel %0d tag %0d", h[47:40],
+                                            rx_words[rx_start[k]+1][7:0]))
+        seen[key] = 1;
+      end
+    end
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset();
+    logic [31:0] v;
+    logic [1:0] resp;
+    int tag;
+    wr(base(4) + R_REC_EN, 32'h1);
+    wr('h024, 32'h1FF);
+    stage_start(4);
+    command(4, OP_TRACK_JOINT, tag);
+    hold_stream = 1;
+    fork
+      repeat (6) send_dump(4);
+    join_none
+    wait_cycles(70);
+    fork
+      begin
+        logic [1:0] r;
+        write_reg(base(4) + R_CODE_RATE, 32'h1234, r);
+      end
+    join_none
+    wait_cycles(2);
+    @(posedge clk);
+    #1;
+    rst_n = 0;
+    disable fork;
+    dump.valid   = 0;
+    // requests presented during reset must be taken in the first cycle after it
+    axil.awvalid = 1;
+    axil.wvalid  = 1;
+    axil.awaddr  = 14'(base(6) + R_CARR_PHASE);
+    axil.wdata   = 32'h7777_7777;
+    axil.wstrb   = 4'hF;
+    axil.arvalid = 1;
+    axil.araddr  = 14'h000;
+    axil.bready  = 1;
+    axil.rready  = 1;
+    repeat (4) begin
+      @(posedge clk);
+      `CHECK(!axil.awready && !axil.wready && !axil.arready && !dump.ready,
+             "ready high during reset")
+      `CHECK(!axis.tvalid && !irq, "tvalid or irq high during reset")
+    end
+    #1;
+    rst_n = 1;
+    hold_stream = 0;
+    rx_words.delete();
+    rx_start.delete();
+    rx_next_seq = 0;
+    @(posedge clk);
+    `CHECK(axil.awready && axil.wready && axil.arready,
+           "transfer not accepted in the first cycle after reset")
+    #1;
+    axil.awvalid = 0;
+    axil.wvalid  = 0;
+    axil.arvalid = 0;
+    fork
+      begin
+        @(posedge clk iff axil.rvalid);
+        `CHECK(axil.rdata == 32'h4C41_4F45 && axil.rresp == 0, "first read after reset")
+      end
+      begin
+        @(posedge clk iff axil.bvalid);
+        `CHECK(axil.bresp == 0, "first write after reset")
+      end
+    join
+    #1;
+    axil.bready = 0;
+    axil.rready = 0;
+    rd(base(6) + R_CARR_PHASE, v);
+    `CHECK(v == 32'h7777_7777, "first write after reset lost")
+    wr(base(6) + R_CARR_PHASE, 0);
+    rd(base(4) + R_STATE, v);
+    `CHECK(v == 0, "channel state after reset")
+    rd(base(4) + R_REC_EN, v);
+    `CHECK(v == 0, "REC_EN after reset")
+    rd('h024, v);
+    `CHECK(v == 0, "IRQ_ENABLE after reset")
+    rd(base(4) + R_CODE_RATE, v);
+    `CHECK(v == 0, "write abandoned by reset took effect")
+    foreach (tag_next[c]) tag_next[c] = 0;
+    foreach (nco_ch[c]) nco_ch[c].gen = 0;
+    wait_cycles(10);
+    // the unit works after reset
+    stage_start(4);
+    command(4, OP_TRACK_JOINT, tag);
+    wait_cycles(150);
+    send_report(4, RPT_LOCK);
+    expect_cpl(4, tag, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
+    command(4, OP_RELEASE, tag);
+    expect_cpl(4, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+  endtask
+
+  // SEQUENCE
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    build_map();
+    foreach (tag_next[c]) tag_next[c] = 0;
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1;
+    wait_cycles(5);
+
+    $display("registers");
+    test_registers();
+    test_same_cycle();
+    $display("interrupts and time");
+    test_irq();
+    $display("bound");
+    test_bound();
+    $display("command matrix");
+    test_command_matrix();
+    $display("start ranges");
+    test_start_ranges();
+    $display("tracking");
+    test_tracking();
+    $display("acquisition");
+    test_acquisition();
+    $display("queue full");
+    test_queue_full();
+    $display("records");
+    test_records();
+    check_unique();
+    $display("reset");
+    test_reset();
+    check_unique();
+
+    wait_cycles(100);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #20ms;
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+TESTS += ctl ctl-no-acq
+
+CTL_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
+               $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
+               $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl.sv
+
+# Two seeds in the simulator from a random start state, and one under Verilator for line, branch
+# and covergroup coverage. The build without the acquisition engine runs in the simulator only,
+# because a Verilator build of this unit takes about four minutes.
+.PHONY: test-ctl test-ctl-no-acq
+test-ctl:
+	rm -rf $(BUILD)/ctl
+	$(call sim_sv_rand,$(BUILD)/ctl,$(CTL_SOURCES),tb,1,lao_ctl)
+	$(call sim_sv_rand,$(BUILD)/ctl,$(CTL_SOURCES),tb,2,lao_ctl)
+	$(call vl_cpp_build,$(BUILD)/ctl/vl,tb,--main --timing --coverage-user $(CTL_SOURCES))
+	cd $(BUILD)/ctl/vl && timeout $(SIM_TIMEOUT) ./Vtb +seed=3 +verilator+seed+3 +verilator+rand+reset+2 \
+	  2>&1 | tee run.log
+	grep -q '^PASS' $(BUILD)/ctl/sim_1.log
+	grep -q '^PASS' $(BUILD)/ctl/sim_2.log
+	grep -q '^PASS' $(BUILD)/ctl/vl/run.log
+
+test-ctl-no-acq:
+	rm -rf $(BUILD)/ctl-no-acq
+	$(call sim_sv_rand,$(BUILD)/ctl-no-acq,+define+CTL_NO_ACQ $(CTL_SOURCES),tb,1,lao_ctl)
+	$(call sim_sv_rand,$(BUILD)/ctl-no-acq,+define+CTL_NO_ACQ $(CTL_SOURCES),tb,2,lao_ctl)
+	grep -q '^PASS' $(BUILD)/ctl-no-acq/sim_1.log
+	grep -q '^PASS' $(BUILD)/ctl-no-acq/sim_2.log
