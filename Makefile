@@ -12,7 +12,7 @@ include $(ROOT)/tools/tools.mk
 # UNITS
 # Units linted and elaborated on their own. The whole design is checked only once every unit of
 # ALL_UNITS has its file list.
-UNITS     ?= common intake nco ctl
+UNITS     ?= common intake nco ctl trk
 ALL_UNITS := common intake nco rep corr trk acq ctl
 
 BUILDS := default no_acq no_data no_vevl one_engine

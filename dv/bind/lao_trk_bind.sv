@@ -1,0 +1,17 @@
+// Attaches the loop processor checker.
+bind lao_trk lao_trk_chk #(
+  .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_trk_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .dump_valid(dump_in.valid),
+  .dump_ready(dump_in.ready),
+  .dump_chan (dump_in.dump.chan),
+  .dump_gen  (dump_in.dump.gen),
+  .pop       (head_pop),
+  .upd_valid (upd_out.valid),
+  .upd_chan  (upd_out.upd.chan),
+  .upd_gen   (upd_out.upd.gen),
+  .occupancy (occupancy),
+  .overflow  (overflow)
+);

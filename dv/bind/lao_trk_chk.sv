@@ -1,0 +1,115 @@
+// Assertions on the loop processor: dumps taken, one timely update per dump, no queue overflow.
+module lao_trk_chk
+  import lao_pkg::*;
+#(
+  parameter  int unsigned QUEUE_DEPTH = 32,
+  parameter  int unsigned UPD_BUDGET  = 400,                 // cycles per dump in the queue
+  localparam int unsigned PTR_W       = $clog2(QUEUE_DEPTH)
+) (
+  input logic              clk,
+  input logic              rst_n,
+  input logic              dump_valid,
+  input logic              dump_ready,
+  input logic [CHAN_W-1:0] dump_chan,
+  input logic [ GEN_W-1:0] dump_gen,
+  input logic              pop,
+  input logic              upd_valid,
+  input logic [CHAN_W-1:0] upd_chan,
+  input logic [ GEN_W-1:0] upd_gen,
+  input logic [   PTR_W:0] occupancy,
+  input logic              overflow
+);
+
+  // DUMPS AWAITING THEIR UPDATE
+  // Each dump gets a deadline of 400 cycles after the later of its arrival and the deadline of the
+  // dump ahead of it.
+  logic [CHAN_W-1:0] wait_chan     [QUEUE_DEPTH];
+  logic [ GEN_W-1:0] wait_gen      [QUEUE_DEPTH];
+  logic [      31:0] wait_deadline [QUEUE_DEPTH];
+  logic [ PTR_W-1:0] wr_ptr;
+  logic [ PTR_W-1:0] rd_ptr;
+  logic [   PTR_W:0] waiting;
+  logic [      31:0] now;
+  logic [      31:0] last_deadline;
+  logic [      31:0] new_deadline;
+  logic              fire;
+
+  assign fire = dump_valid && dump_ready;
+  assign new_deadline = ((waiting != '0 && last_deadline > now) ? last_deadline : now) + UPD_BUDGET;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr        <= '0;
+      rd_ptr        <= '0;
+      waiting       <= '0;
+      now           <= '0;
+      last_deadline <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (fire) begin
+        wait_chan[wr_ptr]     <= dump_chan;
+        wait_gen[wr_ptr]      <= dump_gen;
+        wait_deadline[wr_ptr] <= new_deadline;
+        last_deadline         <= new_deadline;
+        wr_ptr                <= wr_ptr + 1'b1;
+      end
+      if (upd_valid && waiting != '0) begin
+        rd_ptr <= rd_ptr + 1'b1;
+      end
+      waiting <= waiting + (PTR_W + 1)'(fire) - (PTR_W + 1)'(upd_valid && waiting != '0);
+    end
+  end
+
+  // DUMPS TAKEN
+  // Every transfer adds one to the queue fill and every pop of the head takes one away.
+  logic           counted;
+  logic [PTR_W:0] expected_fill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted       <= 1'b0;
+      expected_fill <= '0;
+    end else begin
+      counted       <= 1'b1;
+      expected_fill <= occupancy + (PTR_W + 1)'(fire) - (PTR_W + 1)'(pop);
+    end
+  end
+
+  a_dump_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) counted |-> occupancy == expected_fill)
+  else
+    $error(
+        "loop queue holds %0d dumps, %0d expected", $sampled(occupancy), $sampled(expected_fill)
+    );
+
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !overflow && occupancy <= (PTR_W + 1)'(QUEUE_DEPTH))
+  else $error("loop queue overflow");
+
+  // ONE UPDATE PER DUMP
+  a_update_has_dump :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> waiting != '0)
+  else $error("update for channel %0d without a dump", upd_chan);
+
+  a_update_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid |-> upd_chan == wait_chan[rd_ptr] && upd_gen == wait_gen[rd_ptr])
+  else
+    $error(
+        "update for channel %0d generation %0d, expected channel %0d generation %0d",
+        upd_chan,
+        upd_gen,
+        wait_chan[rd_ptr],
+        wait_gen[rd_ptr]
+    );
+
+  a_update_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      waiting != '0 |-> now <= wait_deadline[rd_ptr])
+  else $error("update for channel %0d is late", wait_chan[rd_ptr]);
+
+  a_waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= (PTR_W + 1)'(QUEUE_DEPTH));
+
+endmodule

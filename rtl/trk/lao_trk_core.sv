@@ -1,0 +1,758 @@
+// Sequenced loop datapath that turns the dump at the queue head into its update, reports and symbols.
+module lao_trk_core
+  import lao_pkg::*;
+  import lao_trk_pkg::*;
+#(
+  parameter  int unsigned NUM_CHANNELS = MAX_CHANNELS,
+  parameter  bit          DATA_TAPS_EN = 1'b1,
+  localparam int unsigned ADDR_W       = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // QUEUE HEAD
+  input  logic  head_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  dump_t head,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic  head_pop,
+
+  // SETTINGS AND STATE
+  output logic       [CHAN_W-1:0] cfg_chan,
+  input  loop_cfg_t               cfg_data,
+  output logic                    state_re,
+  output logic       [ADDR_W-1:0] state_raddr,
+  input  trk_state_t              state_rdata,
+  output logic                    state_we,
+  output logic       [ADDR_W-1:0] state_waddr,
+  output trk_state_t              state_wdata,
+
+  // SECONDARY CODE READ
+  output logic               sec_req_valid,
+  output logic [ CHAN_W-1:0] sec_req_chan,
+  output logic [        1:0] sec_req_code,
+  input  logic               sec_rsp_valid,
+  input  logic [SEC_MAX-1:0] sec_rsp_data,
+
+  // RESULTS
+  output logic    upd_valid,
+  output upd_t    upd,
+  output logic    rpt_valid,
+  output report_t rpt,
+  output logic    sym_valid,
+  output symbol_t sym
+);
+
+  typedef enum logic [4:0] {
+    S_IDLE   = 5'd0,
+    S_READ   = 5'd1,
+    S_LOAD   = 5'd2,
+    S_ACCUM  = 5'd3,
+    S_CORDIC = 5'd4,
+    S_PREP   = 5'd5,
+    S_NORM   = 5'd6,
+    S_DIV1   = 5'd7,
+    S_MUL1   = 5'd8,
+    S_DIV2   = 5'd9,
+    S_MUL2   = 5'd10,
+    S_FILT1  = 5'd11,
+    S_FILT2  = 5'd12,
+    S_FILT3  = 5'd13,
+    S_MUL3   = 5'd14,
+    S_FILT4  = 5'd15,
+    S_LOG    = 5'd16,
+    S_MUL4   = 5'd17,
+    S_SIDE   = 5'd18,
+    S_MUL5   = 5'd19,
+    S_SLEW   = 5'd20,
+    S_SYNC   = 5'd21,
+    S_WRITE  = 5'd22,
+    S_REPORT = 5'd23
+  } seq_state_e;
+
+  // report slots, in the order they leave
+  localparam int unsigned R_SYNC = 0;
+  localparam int unsigned R_SIDE = 1;
+  localparam int unsigned R_LOCK = 2;
+  localparam int unsigned R_CN0 = 3;
+
+  localparam int unsigned NUM_CORDIC_OPS = 7;
+  localparam int unsigned NUM_DIV1_OPS = 5;
+  localparam int unsigned NUM_MUL1_OPS = 6;
+  localparam int unsigned NUM_MUL2_OPS = 2;
+  localparam int unsigned NUM_MUL4_OPS = 2;
+  localparam int unsigned CN0_CONST = 5795;
+
+  seq_state_e state;
+  logic [3:0] issue_idx;
+  logic [3:0] issue_count;
+  logic issuing;
+  logic [2:0] mul_group;
+  logic units_idle;
+
+  // WORKING REGISTERS
+  // N_INT and the reserved loop words are not used by the loops, nor the dump saturation flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  loop_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  coef_t coef;
+  trk_state_t st;
+  sum_t [NUM_PILOT_TAPS-1:0] taps_in;
+  logic [ECNT_W-1:0] n_in;
+  logic pilot;
+  logic joint;
+  logic mode_b;
+  logic prompt_full;  // full-band prompt, else the sideband of the mode
+  logic [1:0] pilot_code;
+  logic sync_needed;
+  logic [SEC_MAX-1:0] ls_mask;
+
+  logic signed [ANG_W-1:0] phi;
+  logic [MAG_W-1:0] mag[NUM_CORDIC_OPS];
+  logic signed [ANG_W-1:0] err_phase;
+  logic signed [ANG_W-1:0] err_freq;
+  logic [MAG_W:0] early_main;
+  logic [MAG_W:0] late_main;
+  logic [MAG_W:0] early_side;
+  logic [MAG_W:0] late_side;
+  logic [OFF_W-1:0] half_main;
+  logic signed [DIVY_W-1:0] num_main;
+  logic [DIVX_W-1:0] den_main;
+  logic signed [DIVY_W-1:0] num_side;
+  logic [DIVX_W-1:0] den_side;
+
+  logic signed [ANG_W+1:0] d_main;  // 2^-16 chip
+  logic signed [ANG_W+1:0] d_side;
+  logic signed [PROD_W-1:0] prod[12];
+
+  logic signed [FILT_W-1:0] w3_new;
+  logic signed [FILT_W-1:0] w2_new;
+  logic signed [FILT_W-1:0] v2_new;
+  logic signed [CARR_W-1:0] carr_new;
+  logic [RATE_W-1:0] rate_new;
+  logic signed [CARR_W-1:0] carr_delta;
+
+  logic [ASUM_W-1:0] a_final;
+  logic [ASUM_W-1:0] d_final;
+  logic signed [LSUM_W-1:0] side_mean;
+  logic side_full;
+  logic [2:0] log_idx;
+  logic [15:0] log_val[4];
+  logic signed [19:0] cn0_x;
+  logic [15:0] cn0;
+  logic [16:0] side_mult;
+  logic side_fire;
+
+  logic sync_start;
+  logic sync_done;
+  logic sync_found;
+  logic [SEC_W-1:0] sync_delta;
+  logic [NUM_CODES-1:0][SEC_W-1:0] sync_adj;
+  logic sync_busy;
+
+  logic [3:0] rpt_pend;
+  logic [3:0][2:0] rpt_kind;
+  logic [3:0][31:0] rpt_value;
+  logic [1:0] sym_pend;
+  sym_state_t [1:0] sym_out;
+
+  // STEP RESULTS
+  logic [3:0] rpt_set;
+  logic win_close_now;
+  logic signed [ANG_W:0] abs_phase;
+  logic [1:0] sym_pend_next;
+  trk_state_t st_loaded;
+  trk_state_t st_accum;
+  sum_t [NUM_PILOT_TAPS-1:0] taps_next;
+  logic held_next;
+  logic [ECNT_W-1:0] n_next;
+  logic signed [ANG_W-1:0] phase_diff;
+  logic [MAG_W:0] sum_main;
+  logic [MAG_W:0] sum_side;
+  logic [5:0] shift_main;
+  logic [5:0] shift_side;
+  logic signed [FILT_W+3:0] w3_sum;
+  logic signed [FILT_W+3:0] w2_sum;
+  logic signed [FILT_W+3:0] v2_sum;
+  logic signed [FILT_W+3:0] carr_sum;
+  logic signed [FILT_W+3:0] carr_round;
+  logic signed [FILT_W+3:0] rate_sum;
+  logic signed [FILT_W+3:0] rate_round;
+  logic signed [CARR_W:0] delta_wide;
+  logic signed [PROD_W-17:0] fll_term;
+  logic [8:0] win_size;
+  logic [ASUM_W-1:0] a_next;
+  logic [ASUM_W-1:0] d_next;
+  logic [LSUM_W-1:0] pe_next;
+  logic [LSUM_W-1:0] fe_next;
+  logic [LSUM_W-1:0] ce_next;
+  logic signed [LSUM_W-1:0] sp_next;
+  logic [WCNT_W-1:0] sp_cnt_next;
+  logic [MAG_W-1:0] mag_change;
+  logic lock_now;
+  logic plock_now;
+  logic flock_now;
+  logic clock_now;
+  logic [63:0] log_in;
+  logic [PROD_W-1:0] mult_round;
+
+  lao_trk_sync u_sync (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .start        (sync_start),
+    .chan         (head.chan),
+    .code         (pilot_code),
+    .sec_len      (cfg.sec_len),
+    .hist         (st.hist),
+    .threshold    (coef.sync_th),
+    .done         (sync_done),
+    .found        (sync_found),
+    .delta        (sync_delta),
+    .adj          (sync_adj),
+    .sec_req_valid(sec_req_valid),
+    .sec_req_chan (sec_req_chan),
+    .sec_req_code (sec_req_code),
+    .sec_rsp_valid(sec_rsp_valid),
+    .sec_rsp_data (sec_rsp_data)
+  );
+
+  // DECODE
+  always_comb begin
+    joint       = (cfg.mode != MODE_E5A) && (cfg.mode != MODE_E5B);
+    mode_b      = cfg.mode == MODE_E5B;
+    pilot_code  = mode_b ? 2'(CODE_BQ) : 2'(CODE_AQ);
+    prompt_full = pilot && joint;
+    sync_needed = cfg.sync_en && !cfg.sec_valid && !st.synced && !pilot;
+    for (int s = 0; s < SEC_MAX; s++) begin
+      ls_mask[s] = SECLEN_W'(s) < cfg.sec_len[pilot_code];
+    end
+  end
+
+  // ISSUE CONTROL
+  always_comb begin
+    case (state)
+      S_CORDIC: issue_count = 4'(NUM_CORDIC_OPS);
+      S_DIV1:   issue_count = 4'(NUM_DIV1_OPS);
+      S_MUL1:   issue_count = 4'(NUM_MUL1_OPS);
+      S_DIV2:   issue_count = 4'd1;
+      S_MUL2:   issue_count = 4'(NUM_MUL2_OPS);
+      S_MUL3:   issue_count = 4'd1;
+      S_MUL4:   issue_count = 4'(NUM_MUL4_OPS);
+      S_MUL5:   issue_count = 4'd1;
+      default:  issue_count = 4'd0;
+    endcase
+    issuing = issue_idx < issue_count;
+  end
+
+  lao_trk_ops u_ops (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cordic_go(issuing && (state == S_CORDIC)),
+    .div_go(issuing && ((state == S_DIV1) || (state == S_DIV2))),
+    .div_second(state == S_DIV2),
+    .mul_go     (issuing && ((state == S_MUL1) || (state == S_MUL2) || (state == S_MUL3) ||
+                             (state == S_MUL4) || (state == S_MUL5))),
+    .mul_group(mul_group),
+    .op_idx(issue_idx),
+    .idle(units_idle),
+    .taps_in(taps_in),
+    .prompt_full(prompt_full),
+    .mode_b(mode_b),
+    .err_phase(err_phase),
+    .err_freq(err_freq),
+    .n_in(n_in),
+    .num_main(num_main),
+    .den_main(den_main),
+    .num_side(num_side),
+    .den_side(den_side),
+    .ratio(cfg.ratio),
+    .half_main(half_main),
+    .off_sb(cfg.off_sb),
+    .d_main(d_main),
+    .coef(coef),
+    .carr_delta(carr_delta),
+    .cn0_x(cn0_x),
+    .side_mean(side_mean),
+    .side_mult(side_mult),
+    .phi(phi),
+    .mag(mag),
+    .prod(prod)
+  );
+
+  always_comb begin
+    case (state)
+      S_MUL2:  mul_group = 3'd1;
+      S_MUL3:  mul_group = 3'd2;
+      S_MUL4:  mul_group = 3'd3;
+      S_MUL5:  mul_group = 3'd4;
+      default: mul_group = 3'd0;
+    endcase
+  end
+
+  assign cfg_chan = head.chan;
+  assign state_re = (state == S_IDLE) && head_valid;
+  assign state_raddr = ADDR_W'(head.chan);
+  assign state_waddr = ADDR_W'(head.chan);
+  assign state_wdata = st;
+  assign state_we = state == S_WRITE;
+  assign head_pop = (state == S_REPORT) && (rpt_pend == '0) && (sym_pend == '0);
+  assign sync_start  = (state == S_SYNC) && !sync_busy &&
+                       sync_needed && ((st.hist_valid | ~ls_mask) == '1);
+
+  // SEQUENCER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state     <= S_IDLE;
+      issue_idx <= '0;
+      sync_busy <= 1'b0;
+      upd_valid <= 1'b0;
+      rpt_pend  <= '0;
+      sym_pend  <= '0;
+    end else begin
+      upd_valid <= 1'b0;
+      if (issuing) begin
+        issue_idx <= issue_idx + 1'b1;
+      end
+      case (state)
+        S_IDLE: begin
+          if (head_valid) begin
+            state <= S_READ;
+          end
+        end
+        S_READ:  state <= S_LOAD;
+        S_LOAD:  state <= S_ACCUM;
+        S_ACCUM: state <= held_next ? S_WRITE : S_CORDIC;
+        S_PREP:  state <= S_NORM;
+        S_NORM:  state <= S_DIV1;
+        S_FILT1: state <= S_FILT2;
+        S_FILT2: state <= S_FILT3;
+        S_FILT3: state <= S_MUL3;
+        S_FILT4: state <= win_close_now ? S_LOG : S_SYNC;
+        S_LOG: begin
+          if (log_idx == 3'd4) begin
+            state <= S_MUL4;
+          end
+        end
+        S_SIDE:  state <= S_MUL5;
+        S_SLEW:  state <= S_SYNC;
+        S_SYNC: begin
+          if (sync_start) begin
+            sync_busy <= 1'b1;
+          end else if (!sync_busy || sync_done) begin
+            sync_busy <= 1'b0;
+            state     <= S_WRITE;
+          end
+        end
+        S_WRITE: begin
+          upd_valid <= 1'b1;
+          state     <= S_REPORT;
+        end
+        S_REPORT: begin
+          if (rpt_pend == '0 && sym_pend == '0) begin
+            state <= S_IDLE;
+          end
+        end
+        default: begin
+          if (!issuing && units_idle) begin
+            issue_idx <= '0;
+            case (state)
+              S_CORDIC: state <= S_PREP;
+              S_DIV1:   state <= S_MUL1;
+              S_MUL1:   state <= S_DIV2;
+              S_DIV2:   state <= S_MUL2;
+              S_MUL2:   state <= S_FILT1;
+              S_MUL3:   state <= S_FILT4;
+              S_MUL4:   state <= S_SIDE;
+              default:  state <= S_SLEW;
+            endcase
+          end
+        end
+      endcase
+
+      // report and symbol slots
+      if (state == S_LOAD) begin
+        rpt_pend <= '0;
+        sym_pend <= '0;
+      end else if (state == S_ACCUM) begin
+        sym_pend <= sym_pend_next;
+      end else if (state == S_REPORT) begin
+        for (int r = 3; r >= 0; r--) begin
+          if (rpt_pend[r] && (rpt_pend & ((4'd1 << r) - 4'd1)) == '0) begin
+            rpt_pend[r] <= 1'b0;
+          end
+        end
+        if (sym_pend[0]) begin
+          sym_pend[0] <= 1'b0;
+        end else begin
+          sym_pend[1] <= 1'b0;
+        end
+      end else begin
+        rpt_pend <= rpt_pend | rpt_set;
+      end
+    end
+  end
+
+  // LOAD, REINITIALISATION AND ACCUMULATION
+  always_comb begin
+    st_loaded = state_rdata;
+    if (head.first) begin
+      st_loaded           = '0;
+      st_loaded.w2        = FILT_W'(head.carr_freq) <<< 8;
+      st_loaded.carr_base = head.carr_freq;
+      st_loaded.rate_base = head.code_rate;
+      st_loaded.last_carr = head.carr_freq;
+      st_loaded.last_rate = head.code_rate;
+      st_loaded.stage     = head.sec_wipe;
+    end
+    if (head.sec_wipe != st_loaded.stage) begin
+      st_loaded.stage      = head.sec_wipe;
+      st_loaded.prev_valid = 1'b0;
+      st_loaded.ext_cnt    = '0;
+      st_loaded.ext_count  = '0;
+      st_loaded.ext_sum    = '0;
+    end
+  end
+
+  always_comb begin
+    logic sym_en;
+    logic [SEC_W-1:0] idx;
+    logic [3:0] tap;
+    st_accum      = st;
+    sym_pend_next = '0;
+    sym_en        = DATA_TAPS_EN && cfg.data_en && head.sec_wipe;
+    for (int j = 0; j < 2; j++) begin
+      idx = (j == 0) ? head.sec_idx[CODE_AI] : head.sec_idx[CODE_BI];
+      tap = (j == 0) ? 4'(TAP_AD_P) : 4'(TAP_BD_P);
+      if (!sym_en) begin
+        st_accum.sym[j].open = 1'b0;
+      end else if (idx == '0) begin
+        sym_pend_next[j]        = st.sym[j].open;
+        st_accum.sym[j].open    = 1'b1;
+        st_accum.sym[j].time_at = head.time_at;
+        st_accum.sym[j].total.i = SUM_W'(head.taps[tap].i);
+        st_accum.sym[j].total.q = SUM_W'(head.taps[tap].q);
+      end else if (st.sym[j].open) begin
+        st_accum.sym[j].total.i = st.sym[j].total.i + SUM_W'(head.taps[tap].i);
+        st_accum.sym[j].total.q = st.sym[j].total.q + SUM_W'(head.taps[tap].q);
+      end
+    end
+
+    held_next = 1'b0;
+    if (pilot) begin
+      for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
+        taps_next[t].i = st.ext_sum[t].i + SUM_W'(head.taps[PILOT_TAP[t]].i);
+        taps_next[t].q = st.ext_sum[t].q + SUM_W'(head.taps[PILOT_TAP[t]].q);
+      end
+      n_next = st.ext_count + ECNT_W'(head.count);
+      if (9'(st.ext_cnt) + 9'd1 < 9'(cfg.n_ext)) begin
+        held_next          = 1'b1;
+        st_accum.ext_cnt   = st.ext_cnt + 1'b1;
+        st_accum.ext_count = n_next;
+        st_accum.ext_sum   = taps_next;
+      end else begin
+        st_accum.ext_cnt   = '0;
+        st_accum.ext_count = '0;
+        st_accum.ext_sum   = '0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
+        taps_next[t].i = SUM_W'(head.taps[PILOT_TAP[t]].i);
+        taps_next[t].q = SUM_W'(head.taps[PILOT_TAP[t]].q);
+      end
+      n_next = ECNT_W'(head.count);
+    end
+  end
+
+  // DISCRIMINATOR INPUTS
+  always_comb begin
+    phase_diff = phi - st.phi_prev;
+    if (pilot && joint) begin
+      early_main = (MAG_W + 1)'(mag[1]);
+      late_main  = (MAG_W + 1)'(mag[2]);
+      half_main  = cfg.off_fb;
+    end else if (mode_b) begin
+      early_main = (MAG_W + 1)'(mag[4]);
+      late_main  = (MAG_W + 1)'(mag[6]);
+      half_main  = cfg.off_sb;
+    end else if (joint) begin
+      early_main = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
+      late_main  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
+      half_main  = cfg.off_sb;
+    end else begin
+      early_main = (MAG_W + 1)'(mag[3]);
+      late_main  = (MAG_W + 1)'(mag[5]);
+      half_main  = cfg.off_sb;
+    end
+    early_side = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
+    late_side  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
+    sum_main   = early_main + late_main;
+    sum_side   = early_side + late_side;
+    shift_main = (bitlen(sum_main) > 6'd24) ? bitlen(sum_main) - 6'd24 : 6'd0;
+    shift_side = (bitlen(sum_side) > 6'd24) ? bitlen(sum_side) - 6'd24 : 6'd0;
+  end
+
+  // FILTER AND WINDOW ARITHMETIC
+  always_comb begin
+    // The FLL term is selected with an if because a ?: with an unsigned zero would turn the shift
+    // of the signed product into a logical one.
+    if (st.flock) begin
+      fll_term = '0;
+    end else begin
+      fll_term = (PROD_W - 16)'(prod[5] >>> 16);
+    end
+    w3_sum = (FILT_W + 4)'(st.w3) + (FILT_W + 4)'(prod[2] >>> 16);
+    w2_sum = (FILT_W + 4)'(st.w2) + (FILT_W + 4)'(w3_new >>> 16) +
+             (FILT_W + 4)'(prod[3] >>> 24) + (FILT_W + 4)'(fll_term);
+    v2_sum = (FILT_W + 4)'(st.v2) + (FILT_W + 4)'(prod[6] >>> 24);
+    carr_sum = (FILT_W + 4)'(sat40((FILT_W + 4)'(w2_new) + (FILT_W + 4)'(prod[4] >>> 16))) +
+        44'sd128;
+    carr_round = carr_sum >>> 8;
+    delta_wide = (CARR_W + 1)'(carr_new) - (CARR_W + 1)'(st.carr_base);
+    if (delta_wide > 33'sh0_7FFF_FFFF) begin
+      carr_delta = 32'sh7FFF_FFFF;
+    end else if (delta_wide < -33'sh0_8000_0000) begin
+      carr_delta = 32'sh8000_0000;
+    end else begin
+      carr_delta = CARR_W'(delta_wide);
+    end
+    d_main = (ANG_W + 2)'(prod[0] >>> 8);
+    d_side = (ANG_W + 2)'(prod[1] >>> 8);
+    rate_sum   = ((FILT_W + 4)'({1'b0, st.rate_base}) <<< 8) + (FILT_W + 4)'(prod[8] >>> 14) +
+                 (FILT_W + 4)'(v2_new) + (FILT_W + 4)'(prod[7] >>> 16) + 44'sd128;
+    rate_round = rate_sum >>> 8;
+
+    win_size = 9'd1 << coef.wl;
+    mag_change = (mag[0] >= st.mag_prev) ? mag[0] - st.mag_prev : st.mag_prev - mag[0];
+    a_next = st.a_sum + ASUM_W'(mag[0]);
+    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change) : '0);
+    abs_phase = (err_phase < 0) ? -(ANG_W + 1)'(err_phase) : (ANG_W + 1)'(err_phase);
+    pe_next = st.pe_sum + LSUM_W'(abs_phase);
+    fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
+    ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
+    sp_next = st.sp_sum;
+    sp_cnt_next = st.sp_cnt;
+    if (pilot && joint) begin
+      sp_next     = st.sp_sum + LSUM_W'(d_side) - LSUM_W'(d_main);
+      sp_cnt_next = st.sp_cnt + 1'b1;
+    end
+    plock_now = (pe_next >> coef.wl) <= LSUM_W'(coef.pth);
+    flock_now = (fe_next >> coef.wl) <= LSUM_W'(coef.fth);
+    clock_now = (ce_next >> coef.wl) <= LSUM_W'(coef.cth);
+    lock_now = plock_now && clock_now;
+    win_close_now = (st.win_cnt + 1'b1) == WCNT_W'(win_size);
+
+    case (log_idx)
+      3'd0:    log_in = 64'(a_final);
+      3'd1:    log_in = 64'(d_final);
+      3'd2:    log_in = 64'(n_in);
+      default: log_in = 64'(head.code_rate);
+    endcase
+    mult_round = (PROD_W'(prod[10]) + (PROD_W'(1) << 26)) >> 27;
+  end
+
+  // DATAPATH STEPS
+  always_ff @(posedge clk) begin
+    case (state)
+      S_LOAD: begin
+        cfg   <= cfg_data;
+        coef  <= unpack_coef(cfg_data.word);
+        st    <= st_loaded;
+        pilot <= head.sec_wipe;
+      end
+
+      S_ACCUM: begin
+        st             <= st_accum;
+        sym_out        <= st.sym;
+        taps_in        <= taps_next;
+        n_in           <= n_next;
+        upd.chan       <= head.chan;
+        upd.gen        <= head.gen;
+        upd.carr_freq  <= st.last_carr;
+        upd.code_rate  <= st.last_rate;
+        upd.slew       <= '0;
+        upd.half_cycle <= 1'b0;
+        upd.sync       <= 1'b0;
+        upd.sec_adj    <= '0;
+      end
+
+      S_PREP: begin
+        err_phase <= pilot ? phi : fold(phi);
+        err_freq  <= st.prev_valid ? fold(phase_diff) : '0;
+        if (sync_needed && st.prev_valid) begin
+          st.hist[head.sec_idx[pilot_code]]       <= folds(phase_diff);
+          st.hist_valid[head.sec_idx[pilot_code]] <= 1'b1;
+        end
+      end
+
+      S_NORM: begin
+        if (sum_main == '0) begin
+          num_main <= '0;
+          den_main <= DIVX_W'(1);
+        end else begin
+          num_main <= (DIVY_W'(early_main >> shift_main) - DIVY_W'(late_main >> shift_main)) <<< 16;
+          den_main <= DIVX_W'((early_main >> shift_main) + (late_main >> shift_main));
+        end
+        if (sum_side == '0) begin
+          num_side <= '0;
+          den_side <= DIVX_W'(1);
+        end else begin
+          num_side <= (DIVY_W'(early_side >> shift_side) - DIVY_W'(late_side >> shift_side)) <<< 16;
+          den_side <= DIVX_W'((early_side >> shift_side) + (late_side >> shift_side));
+        end
+      end
+
+      S_FILT1: w3_new <= sat40(w3_sum);
+
+      S_FILT2: begin
+        w2_new <= sat40(w2_sum);
+        v2_new <= sat40(v2_sum);
+      end
+
+      S_FILT3: begin
+        if (carr_round > 44'sh0_7FFF_FFFF) begin
+          carr_new <= 32'sh7FFF_FFFF;
+        end else if (carr_round < -44'sh0_8000_0000) begin
+          carr_new <= -32'sh8000_0000;
+        end else begin
+          carr_new <= CARR_W'(carr_round);
+        end
+      end
+
+      S_FILT4: begin
+        if (rate_round < 0) begin
+          rate_new <= '0;
+        end else if (rate_round > 44'sh0_FFFF_FFFF) begin
+          rate_new <= '1;
+        end else begin
+          rate_new <= RATE_W'(rate_round);
+        end
+        st.w3         <= w3_new;
+        st.w2         <= w2_new;
+        st.v2         <= v2_new;
+        st.last_carr  <= carr_new;
+        st.phi_prev   <= phi;
+        st.mag_prev   <= mag[0];
+        st.prev_valid <= 1'b1;
+        a_final       <= a_next;
+        d_final       <= d_next;
+        side_mean     <= sp_next >>> coef.wl;
+        side_full     <= sp_cnt_next == WCNT_W'(win_size);
+        log_idx       <= '0;
+        if ((st.win_cnt + 1'b1) == WCNT_W'(win_size)) begin
+          st.win_cnt <= '0;
+          st.sp_cnt <= '0;
+          st.a_sum <= '0;
+          st.d_sum <= '0;
+          st.pe_sum <= '0;
+          st.fe_sum <= '0;
+          st.ce_sum <= '0;
+          st.sp_sum <= '0;
+          st.plock <= plock_now;
+          st.flock <= flock_now;
+          st.clock <= clock_now;
+          st.locked <= lock_now;
+          rpt_kind[R_LOCK] <= lock_now ? RPT_LOCK : RPT_LOSS;
+          rpt_value[R_LOCK] <= {29'd0, clock_now, flock_now, plock_now};
+        end else begin
+          st.win_cnt <= st.win_cnt + 1'b1;
+          st.sp_cnt  <= sp_cnt_next;
+          st.a_sum   <= a_next;
+          st.d_sum   <= d_next;
+          st.pe_sum  <= pe_next;
+          st.fe_sum  <= fe_next;
+          st.ce_sum  <= ce_next;
+          st.sp_sum  <= sp_next;
+        end
+      end
+
+      S_LOG: begin
+        log_idx <= log_idx + 1'b1;
+        if (log_idx < 3'd4) begin
+          log_val[log_idx[1:0]] <= log2_q88(log_in);
+        end else begin
+          cn0_x <= 20'sd2 * (20'(log_val[0]) - 20'(log_val[1])) + 20'(CN0_CONST) -
+                   20'(log_val[2]) - 20'(log_val[3]) + 20'sd8192;
+        end
+      end
+
+      S_SIDE: begin
+        if (prod[9] < 0) begin
+          cn0 <= '0;
+        end else if ((prod[9] >>> 14) > PROD_W'(16'hFFFF)) begin
+          cn0 <= 16'hFFFF;
+        end else begin
+          cn0 <= 16'(prod[9] >>> 14);
+        end
+        side_mult <= (mult_round == '0) ? 17'd1 : 17'(mult_round);
+        side_fire <= side_full &&
+                     (((side_mean < 0) ? -side_mean : side_mean) >= LSUM_W'(coef.spth));
+      end
+
+      S_SLEW: begin
+        rpt_kind[R_CN0]  <= RPT_CN0;
+        rpt_value[R_CN0] <= {16'd0, cn0};
+        if (side_fire) begin
+          upd.half_cycle <= side_mult[0];
+          upd.slew          <= (prod[11] > (PROD_W'(1) << 24)) ?
+                               ((side_mean < 0) ? -(SLEW_W'(1) << 24) : (SLEW_W'(1) << 24)) :
+                               ((side_mean < 0) ? -SLEW_W'(prod[11]) : SLEW_W'(prod[11]));
+          rpt_kind[R_SIDE] <= RPT_SIDE;
+          rpt_value[R_SIDE] <= (side_mean < 0) ? -32'(side_mult) : 32'(side_mult);
+        end
+      end
+
+      S_SYNC: begin
+        upd.carr_freq <= carr_new;
+        upd.code_rate <= rate_new;
+        st.last_rate  <= rate_new;
+        if (sync_busy && sync_done) begin
+          if (sync_found) begin
+            st.synced         <= 1'b1;
+            upd.sync          <= 1'b1;
+            upd.sec_adj       <= sync_adj;
+            rpt_kind[R_SYNC]  <= RPT_SYNC;
+            rpt_value[R_SYNC] <= {25'd0, sync_delta};
+          end
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // REPORT SLOTS
+  always_comb begin
+    rpt_set         = '0;
+    rpt_set[R_LOCK] = (state == S_FILT4) && win_close_now && (lock_now != st.locked);
+    rpt_set[R_CN0]  = state == S_SLEW;
+    rpt_set[R_SIDE] = (state == S_SLEW) && side_fire;
+    rpt_set[R_SYNC] = (state == S_SYNC) && sync_busy && sync_done && sync_found;
+  end
+
+  // OUTPUTS
+  always_comb begin
+    rpt_valid = 1'b0;
+    rpt       = '0;
+    if (state == S_REPORT) begin
+      for (int r = 3; r >= 0; r--) begin
+        if (rpt_pend[r]) begin
+          rpt_valid = 1'b1;
+          rpt.kind  = rpt_kind[r];
+          rpt.value = rpt_value[r];
+        end
+      end
+    end
+    rpt.chan    = head.chan;
+    rpt.gen     = head.gen;
+    rpt.time_at = head.time_at;
+
+    sym_valid   = (state == S_REPORT) && (sym_pend != '0);
+    sym.chan    = head.chan;
+    sym.gen     = head.gen;
+    sym.code    = !sym_pend[0];
+    sym.time_at = sym_pend[0] ? sym_out[0].time_at : sym_out[1].time_at;
+    sym.sum_i   = sym_pend[0] ? sym_out[0].total.i : sym_out[1].total.i;
+    sym.sum_q   = sym_pend[0] ? sym_out[0].total.q : sym_out[1].total.q;
+  end
+
+endmodule

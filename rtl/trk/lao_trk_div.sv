@@ -1,0 +1,76 @@
+// Pipelined linear vectoring divider, one restoring quotient bit per stage.
+module lao_trk_div
+  import lao_pkg::*;
+  import lao_trk_pkg::*;
+#(
+  parameter int unsigned ID_W = 3
+) (
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     in_valid,
+  input  logic        [  ID_W-1:0] in_tag,
+  input  logic signed [DIVY_W-1:0] in_y,
+  input  logic        [DIVX_W-1:0] in_x,
+  output logic                     out_valid,
+  output logic        [  ID_W-1:0] out_tag,
+  output logic signed [   QUO_W:0] out_q
+);
+
+  // The remainder is kept wide enough to compare against the divisor at its largest shift.
+  localparam int unsigned REM_W = DIVX_W + QUO_W;
+
+  logic              valid[QUO_W+1];
+  logic [  ID_W-1:0] tag  [QUO_W+1];
+  logic              neg  [QUO_W+1];
+  logic [ REM_W-1:0] rem  [QUO_W+1];
+  logic [DIVX_W-1:0] dvs  [QUO_W+1];
+  logic [ QUO_W-1:0] quo  [QUO_W+1];
+
+  // OPERAND REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid[0] <= 1'b0;
+    end else begin
+      valid[0] <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag[0] <= in_tag;
+    neg[0] <= in_y < 0;
+    rem[0] <= (in_y < 0) ? -REM_W'(in_y) : REM_W'(in_y);
+    dvs[0] <= in_x;
+    quo[0] <= '0;
+  end
+
+  // QUOTIENT BITS, MOST SIGNIFICANT FIRST
+  for (genvar s = 0; s < QUO_W; s++) begin : g_stage
+    localparam int unsigned SHIFT = QUO_W - 1 - s;
+    logic [REM_W-1:0] shifted;
+    logic             take;
+
+    assign shifted = REM_W'(dvs[s]) << SHIFT;
+    assign take    = rem[s] >= shifted;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid[s+1] <= 1'b0;
+      end else begin
+        valid[s+1] <= valid[s];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      tag[s+1] <= tag[s];
+      neg[s+1] <= neg[s];
+      dvs[s+1] <= dvs[s];
+      rem[s+1] <= take ? rem[s] - shifted : rem[s];
+      quo[s+1] <= {quo[s][QUO_W-2:0], take};
+    end
+  end
+
+  assign out_valid = valid[QUO_W];
+  assign out_tag   = tag[QUO_W];
+  assign out_q     = neg[QUO_W] ? -(QUO_W + 1)'(quo[QUO_W]) : (QUO_W + 1)'(quo[QUO_W]);
+
+endmodule

@@ -1,0 +1,9 @@
+lao_trk_pkg.sv
+lao_trk_cordic.sv
+lao_trk_div.sv
+lao_trk_mul.sv
+lao_trk_sync.sv
+lao_trk_ops.sv
+lao_trk_queue.sv
+lao_trk_core.sv
+lao_trk.sv
