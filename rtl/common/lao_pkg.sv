@@ -13,7 +13,7 @@ package lao_pkg;
   // SAMPLES
   localparam int unsigned ADC_W = 8;
   localparam int unsigned SMP_W = 4;
-  localparam int unsigned WIPE_W = 6;          // wiped sample component, |x| <= 32
+  localparam int unsigned WIPE_W = 7;          // wiped sample component, -32 to 32
 
   typedef struct packed {
     logic signed [SMP_W-1:0] i;
