@@ -1,0 +1,3 @@
+lao_rep_engine.sv
+lao_rep_axi.sv
+lao_rep.sv
