@@ -808,7 +808,7 @@ module lao_ctl_eval
         ctx[c]           <= '0;
         ctx[c].state     <= ST_IDLE;
         ctx[c].fl_phase  <= PH_ARMED;
-        code_idle[c]     <= 1'b0;
+        code_idle[c]     <= 1'b1;
         idle_low_seen[c] <= 1'b0;
       end else begin
         ctx[c] <= next;
