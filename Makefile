@@ -12,7 +12,7 @@ include $(ROOT)/tools/tools.mk
 # UNITS
 # Units linted and elaborated on their own. The whole design is checked only once every unit of
 # ALL_UNITS has its file list.
-UNITS     ?= common intake nco ctl trk
+UNITS     ?= common intake nco ctl trk corr rep acq
 ALL_UNITS := common intake nco rep corr trk acq ctl
 
 BUILDS := default no_acq no_data no_vevl one_engine
@@ -35,7 +35,10 @@ unit_files = -F $(RTL_DIR)/common/common.f $(if $(filter common,$(1)),,-F $(RTL_
 # Each dv/**/test.mk appends to TESTS and defines test-NAME.
 TESTS :=
 DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
-           $(ROOT)/dv/bind/lao_bind_common.sv
+           $(ROOT)/dv/bind/lao_bind_common.sv \
+           $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_chk.sv) \
+           $(ROOT)/dv/bind/lao_ctl_cov.sv \
+           $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_bind.sv)
 include $(shell find $(ROOT)/dv -name test.mk | sort)
 
 .PHONY: help lint lint-units lint-top elab elab-units elab-top test mutants mutant-build check-units \
@@ -68,7 +71,8 @@ lint-units:
 lint-top: check-units
 	@for b in $(BUILDS); do \
 	  echo "lint build $$b"; \
-	  $(VERILATOR_LINT) $(LINT_WAIVERS) -F $(RTL_DIR)/builds/$$b.f --top-module lao_top; \
+	  $(VERILATOR_LINT) $(LINT_WAIVERS) $$(ls $(ROOT)/lint/build_$$b.vlt 2>/dev/null) \
+	    -F $(RTL_DIR)/builds/$$b.f --top-module lao_top; \
 	  $(SLANG_LINT) -q -F $(RTL_DIR)/builds/$$b.f --top lao_top; \
 	done
 

@@ -12,3 +12,18 @@ lint_off -rule UNUSEDSIGNAL -file "*lao_intake.sv" -match "*fifo_count*"
 // Unit ports are named after the interface type's own payload signal (upd, slot, dump), which the
 // interface declares too. The names match the top-level connections, so the shadowing is accepted.
 lint_off -rule VARHIDDEN -file "*/lao_*_if.sv"
+
+// Registers are word aligned and byte lanes come from the write strobes, so the two low address
+// bits of the register port are not decoded.
+lint_off -rule UNUSEDSIGNAL -file "*/lao_axil_if.sv" -match "*addr*"
+
+// Control raises the overrun sticky bit and interrupt on every change of the overrun counter, so
+// the intake's own sticky flag only feeds the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*/lao_intake_csr_if.sv" -match "*'overrun'*"
+
+// Measurement records take the running bit latched with the measurement sample, so the live
+// running vector of the NCO unit is not read by control.
+lint_off -rule UNUSEDSIGNAL -file "*/lao_nco_ctl_if.sv" -match "*'running'*"
+
+// The dump buffer write strobes are read only by the bound checker that counts dumps.
+lint_off -rule UNUSEDSIGNAL -file "*lao_corr.sv" -match "*buf_write*"
