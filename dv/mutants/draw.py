@@ -123,6 +123,7 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--target", required=True, help="make target that should kill the mutants")
     parser.add_argument("--min-control", type=int, default=1)
+    parser.add_argument("--control", type=int, help="exact number of control rows")
     parser.add_argument("files", nargs="+", help="RTL files, relative to the repository")
     args = parser.parse_args()
 
@@ -156,7 +157,11 @@ def main():
         kind = "control" if CONTROL_WORDS.search(text) else "datapath"
         controls = sum(1 for row in chosen if row["kind"] == "control")
         left = args.count - len(chosen)
-        if kind == "datapath" and args.min_control - controls >= left:
+        if args.control is not None:
+            wanted = args.control if kind == "control" else args.count - args.control
+            if sum(1 for row in chosen if row["kind"] == kind) >= wanted:
+                continue
+        elif kind == "datapath" and args.min_control - controls >= left:
             continue
         chosen.append({"unit": args.unit, "file": relative, "line": number, "kind": kind,
                        "old": text, "new": new, "target": args.target})
