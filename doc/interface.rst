@@ -109,7 +109,8 @@ Registers
 ---------
 
 The register space is 16 KiB. Registers are 32 bits wide and word aligned. Reads of reserved bits
-return 0 and writes to them are ignored. An access to an address that no register occupies, or to a
+return 0 and writes to them are ignored, except in ``ST_FLAGS``, which keeps all 32 bits so that a
+command can be checked for reserved bits. An access to an address that no register occupies, or to a
 channel page beyond the build's channel count, or to the acquisition page in a build without the
 engine, answers SLVERR; the write has no effect and the read returns 0. A read and a write accepted in
 the same cycle on the same address are ordered read first. Write strobes are honoured per byte.

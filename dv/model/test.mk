@@ -1,0 +1,35 @@
+TESTS += model
+
+MODEL_DIR      := $(ROOT)/dv/model
+MODEL_GEN_DIR  := $(ROOT)/dv/gen
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(MODEL_GEN_DIR)
+MODEL_SOURCES  := $(MODEL_GEN_DIR)/lao_codes.cpp $(MODEL_GEN_DIR)/lao_siggen.cpp \
+                  $(MODEL_DIR)/lao_model.cpp $(MODEL_DIR)/lao_loop_model.cpp $(MODEL_DIR)/lao_float.cpp
+MODEL_CHECKS   := selftest selftest_loop
+
+# host compiler only, no simulator involved
+.PHONY: test-model
+test-model:
+	rm -rf $(BUILD)/model/selftest*
+	mkdir -p $(BUILD)/model
+	for check in $(MODEL_CHECKS); do \
+	  $(CXX) $(MODEL_CXXFLAGS) $(MODEL_SOURCES) $(MODEL_DIR)/$$check.cpp -o $(BUILD)/model/$$check; \
+	done
+	for check in $(MODEL_CHECKS); do \
+	  (cd $(BUILD)/model && timeout $(SIM_TIMEOUT) ./$$check 2>&1 | tee $$check.log); \
+	  grep -q '^PASSED$$' $(BUILD)/model/$$check.log; \
+	done
+
+# Code-phase jitter of the fixed-point loop against the floating-point tracker on the same samples,
+# joint pilot tracking at 120 Msps. Long, so not part of TESTS. JITTER_SETTLE > 0 starts the
+# measurement after that many dumps instead of at the lock report.
+JITTER_SEEDS  ?= 8
+JITTER_DUMPS  ?= 300
+JITTER_SETTLE ?= 0
+
+.PHONY: model-jitter
+model-jitter:
+	mkdir -p $(BUILD)/model/jitter
+	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_SOURCES) $(MODEL_DIR)/jitter.cpp -o $(BUILD)/model/jitter/jitter
+	cd $(BUILD)/model/jitter && ./jitter $(JITTER_SEEDS) $(JITTER_DUMPS) $(JITTER_SETTLE) 2>&1 | tee jitter.log
+	grep -q '^PASSED$$' $(BUILD)/model/jitter/jitter.log

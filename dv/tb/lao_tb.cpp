@@ -1,0 +1,241 @@
+#include "lao_tb.h"
+
+#include <cstdio>
+
+namespace tb {
+
+Bench::Bench(VerilatedContext* context, uint64_t seed, const BuildInfo& build_info)
+    : dut(new Vlao_top{context}),
+      build(build_info),
+      rng(seed),
+      axil(*this),
+      axi(*this),
+      sink(*this),
+      samples(*this),
+      records(*this),
+      context_(context) {
+  sink.on_packet = [this](const std::vector<uint64_t>& words, uint64_t at) {
+    records.on_packet(words, at);
+  };
+  dut->clk = 0;
+  dut->rst_n = 0;
+}
+
+Bench::~Bench() {
+  dut->final();
+  delete dut;
+}
+
+// CLOCK AND RESET
+
+void Bench::set_reset(bool asserted) {
+  if (asserted && !reset_next_) {
+    axil.abort();
+    axi.abort();
+    sink.abort();
+    samples.abort();
+    records.on_reset();
+  }
+  reset_next_ = asserted;
+}
+
+void Bench::step() {
+  const bool was_reset = reset_asserted_;
+  reset_asserted_ = reset_next_;
+  if (was_reset && !reset_asserted_) reset_release_cycle = cycle;
+  dut->rst_n = !reset_asserted_;
+
+  axil.drive(dut, reset_asserted_);
+  axi.drive(dut, reset_asserted_);
+  sink.drive(dut, reset_asserted_);
+  samples.drive(dut, reset_asserted_);
+
+  context_->timeInc(1);
+  dut->clk = 0;
+  dut->eval();
+
+  // Synchronous reset: registered outputs are checked once a reset cycle has been clocked.
+  if (reset_asserted_ && was_reset && cycle > 0 && check_reset_outputs) check_outputs_in_reset();
+  axil.sample(dut);
+  axi.sample(dut);
+  sink.sample(dut);
+
+  context_->timeInc(1);
+  dut->clk = 1;
+  dut->eval();
+  ++cycle;
+
+  // watchdog
+  const bool pending = axil.busy() || axi.busy() || sink.mid_packet();
+  if (!pending || reset_asserted_) last_activity_ = cycle;
+  if (cycle - last_activity_ > stall_limit) {
+    fatal("no progress on any port for %llu cycles with transfers pending",
+          static_cast<unsigned long long>(stall_limit));
+  }
+  if (cycle > cycle_limit) {
+    fatal("cycle limit %llu reached", static_cast<unsigned long long>(cycle_limit));
+  }
+  if (context_->gotError()) fatal("assertion failure or $error in the design");
+  if (context_->gotFinish()) fatal("$finish or $stop in the design");
+}
+
+void Bench::run(uint64_t cycles) {
+  for (uint64_t n = 0; n < cycles; ++n) step();
+}
+
+void Bench::reset(unsigned cycles) {
+  set_reset(true);
+  run(cycles);
+  set_reset(false);
+}
+
+bool Bench::wait_for(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  for (uint64_t n = 0; n < limit; ++n) {
+    if (done()) return true;
+    step();
+  }
+  if (done()) return true;
+  check(false, "timed out after %llu cycles waiting for %s",
+        static_cast<unsigned long long>(limit), what);
+  return false;
+}
+
+void Bench::check_outputs_in_reset() {
+  check(!dut->s_axil_awready && !dut->s_axil_wready && !dut->s_axil_arready &&
+            !dut->s_axil_bvalid && !dut->s_axil_rvalid,
+        "AXI4-Lite ready or valid high in reset");
+  check(!dut->s_axi_awready && !dut->s_axi_wready && !dut->s_axi_arready && !dut->s_axi_bvalid &&
+            !dut->s_axi_rvalid,
+        "AXI4 ready or valid high in reset");
+  check(!dut->m_axis_tvalid, "m_axis_tvalid high in reset");
+  check(!dut->irq, "irq high in reset");
+}
+
+// REGISTER ACCESS
+
+void Bench::wait_op(const AxilOpPtr& op) {
+  char what[64];
+  std::snprintf(what, sizeof what, "AXI4-Lite %s of 0x%04x", op->write ? "write" : "read",
+                op->addr);
+  if (!wait_for([&] { return op->done; }, 5000, what)) fatal("register access hung");
+}
+
+void Bench::wait_burst(const AxiBurstPtr& burst) {
+  char what[64];
+  std::snprintf(what, sizeof what, "AXI4 %s burst at 0x%05x", burst->write ? "write" : "read",
+                burst->addr);
+  if (!wait_for([&] { return burst->done; }, 20000, what)) fatal("code access hung");
+}
+
+uint8_t Bench::write(uint32_t addr, uint32_t data, uint8_t strb) {
+  auto op = axil.post_write(addr, data, strb);
+  wait_op(op);
+  return op->resp;
+}
+
+uint8_t Bench::read(uint32_t addr, uint32_t& data) {
+  auto op = axil.post_read(addr);
+  wait_op(op);
+  data = op->rdata;
+  return op->resp;
+}
+
+uint32_t Bench::read(uint32_t addr) {
+  uint32_t data = 0;
+  const uint8_t resp = read(addr, data);
+  check(resp == 0, "read of 0x%04x answered %u", addr, resp);
+  return data;
+}
+
+void Bench::write_ok(uint32_t addr, uint32_t data) {
+  const uint8_t resp = write(addr, data);
+  check(resp == 0, "write of 0x%08x to 0x%04x answered %u", data, addr, resp);
+}
+
+// COMMANDS
+
+AxilOpPtr Bench::post_command(unsigned chan, unsigned opcode, uint8_t tag, const Expect& expect) {
+  auto op = axil.post_write(chan_reg(chan, LAO_CH_CMD), LAO_CMD(opcode, tag));
+  records.expect_command(chan, static_cast<uint8_t>(opcode & 0xF), tag, expect, op);
+  return op;
+}
+
+AxilOpPtr Bench::post_command_word(unsigned chan, uint32_t word, const Expect& expect) {
+  auto op = axil.post_write(chan_reg(chan, LAO_CH_CMD), word);
+  records.expect_command(chan, static_cast<uint8_t>(word & 0xF), static_cast<uint8_t>(word >> 8),
+                         expect, op);
+  return op;
+}
+
+uint8_t Bench::command(unsigned chan, unsigned opcode, uint8_t tag, const Expect& expect) {
+  auto op = post_command(chan, opcode, tag, expect);
+  wait_op(op);
+  return op->resp;
+}
+
+// CHECKS
+
+void Bench::vcheck(bool condition, const char* format, va_list args) {
+  if (condition) return;
+  ++errors_;
+  if (errors_ <= error_print_limit) {
+    std::printf("ERROR [cycle %llu] ", static_cast<unsigned long long>(cycle));
+    std::vprintf(format, args);
+    std::printf("\n");
+  }
+}
+
+void Bench::check(bool condition, const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  vcheck(condition, format, args);
+  va_end(args);
+}
+
+void Bench::fatal(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  vcheck(false, format, args);
+  va_end(args);
+  throw Abort("fatal");
+}
+
+void Bench::note(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::printf("[cycle %llu] ", static_cast<unsigned long long>(cycle));
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+// TEST REGISTRY AND OPTIONS
+
+std::map<std::string, TestCase>& test_registry() {
+  static std::map<std::string, TestCase> registry;
+  return registry;
+}
+
+static std::vector<std::string>& arguments() {
+  static std::vector<std::string> list;
+  return list;
+}
+
+void set_arguments(int argc, char** argv) {
+  for (int n = 1; n < argc; ++n) arguments().push_back(argv[n]);
+}
+
+std::string plusarg(const std::string& key, const std::string& fallback) {
+  const std::string prefix = "+" + key + "=";
+  for (const auto& argument : arguments()) {
+    if (argument.compare(0, prefix.size(), prefix) == 0) return argument.substr(prefix.size());
+  }
+  return fallback;
+}
+
+uint64_t plusarg_u64(const std::string& key, uint64_t fallback) {
+  const std::string value = plusarg(key, "");
+  return value.empty() ? fallback : std::stoull(value, nullptr, 0);
+}
+
+}  // namespace tb

@@ -1,0 +1,149 @@
+#ifndef LAO_TEST_UTIL_H
+#define LAO_TEST_UTIL_H
+
+#include <cstdint>
+#include <vector>
+
+#include "lao_tb.h"
+
+namespace tests {
+
+enum Access { RW, RO, W1C, WO, W1P };
+
+struct Register {
+  uint32_t offset;
+  const char* name;
+  Access access;
+  uint32_t reset;
+  uint32_t mask;  // implemented bits
+  bool check_reset;
+};
+
+// GLOBAL, INTAKE AND ACQUISITION PAGES
+inline const std::vector<Register>& global_registers() {
+  static const std::vector<Register> table = {
+      {LAO_ID, "ID", RO, LAO_ID_VALUE, 0xFFFFFFFF, true},
+      {LAO_CTRL, "CTRL", W1P, 0, 0x3, true},
+      {LAO_TIME_LO, "TIME_LO", RO, 0, 0xFFFFFFFF, true},
+      {LAO_TIME_HI, "TIME_HI", RO, 0, 0xFFFFFFFF, true},
+      {LAO_TIME_LOAD_LO, "TIME_LOAD_LO", RW, 0, 0xFFFFFFFF, true},
+      {LAO_TIME_LOAD_HI, "TIME_LOAD_HI", RW, 0, 0xFFFFFFFF, true},
+      {LAO_IRQ_STATUS, "IRQ_STATUS", W1C, 0, 0x1FF, true},
+      {LAO_IRQ_ENABLE, "IRQ_ENABLE", RW, 0, 0x1FF, true},
+      {LAO_STICKY, "STICKY", W1C, 0, 0xF, true},
+      {LAO_DROP_DUMP, "DROP_DUMP", RO, 0, 0xFFFFFFFF, true},
+      {LAO_DROP_MEAS, "DROP_MEAS", RO, 0, 0xFFFFFFFF, true},
+      {LAO_DROP_SYMBOL, "DROP_SYMBOL", RO, 0, 0xFFFFFFFF, true},
+      {LAO_DROP_EVENT, "DROP_EVENT", RO, 0, 0xFFFFFFFF, true},
+      {LAO_DROP_ACQ, "DROP_ACQ", RO, 0, 0xFFFFFFFF, true},
+      {LAO_MEAS_COUNT, "MEAS_COUNT", RO, 0, 0xFFFFFFFF, true},
+      {LAO_LATE_CHANNELS, "LATE_CHANNELS", W1C, 0, 0xFFFFFF, true},
+      {LAO_INTAKE_CTRL, "INTAKE_CTRL", RW, 0x000C0300, 0x001F070F, true},
+      {LAO_OVERRUN_COUNT, "OVERRUN_COUNT", RO, 0, 0xFFFFFFFF, true},
+      {LAO_HIST_SEQ, "HIST_SEQ", RO, 0, 0xFFFFFFFF, true},
+      {LAO_DC_EST, "DC_EST", RO, 0, 0xFFFFFFFF, true},
+  };
+  return table;
+}
+
+inline std::vector<Register> intake_bins() {
+  std::vector<Register> table;
+  for (unsigned bin = 0; bin < 8; ++bin) {
+    table.push_back({LAO_HIST_BIN(bin), "HIST_BIN", RO, 0, 0xFFFFFFFF, true});
+  }
+  return table;
+}
+
+inline const std::vector<Register>& acq_registers() {
+  static const std::vector<Register> table = {
+      {LAO_ACQ_STATUS, "ACQ_STATUS", RO, 0, 0x1F1F01, true},
+      {LAO_ACQ_COUNT, "ACQ_COUNT", RO, 0, 0xFFFFFFFF, true},
+  };
+  return table;
+}
+
+// CHANNEL PAGE
+// ST_FLAGS lists bit 0 alone because a reserved bit may either read back or read 0.
+inline const std::vector<Register>& channel_registers() {
+  static const std::vector<Register> table = {
+      {LAO_CH_CODE_LEN, "CODE_LEN", RW, 10230, 0x7FFF, true},
+      {LAO_CH_SEC_LEN, "SEC_LEN", RW, 0x64046414, 0xFFFFFFFF, true},
+      {LAO_CH_SC_RATIO, "SC_RATIO", RW, 0x1800, 0xFFFF, true},
+      {LAO_CH_SC_LEVEL, "SC_LEVEL", RW, 0x24, 0x77, true},
+      {LAO_CH_SPACING, "SPACING", RW, 0x0040400D, 0xFFFFFF, true},
+      {LAO_CH_INTEG, "INTEG", RW, 0x00010101, 0x3FFFF, true},
+      {LAO_CH_LOOP(0), "LOOP0", RW, 0x0BB707D5, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(1), "LOOP1", RW, 0x200022C0, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(2), "LOOP2", RW, 0x00000512, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(3), "LOOP3", RW, 0x50058CA3, 0xFF0FFFFF, true},
+      {LAO_CH_LOOP(4), "LOOP4", RW, 0x08001555, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(5), "LOOP5", RW, 0x2400199A, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(6), "LOOP6", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(7), "LOOP7", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_REC_EN, "REC_EN", RW, 0, 0xF, true},
+      {LAO_CH_PULL_IN, "PULL_IN", RW, 0, 0xFFFF, true},
+      {LAO_CH_ST_START_LO, "ST_START_LO", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_START_HI, "ST_START_HI", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_CARR_FREQ, "ST_CARR_FREQ", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_CARR_PHASE, "ST_CARR_PHASE", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_CODE_CHIP, "ST_CODE_CHIP", RW, 0, 0x3FFF, true},
+      {LAO_CH_ST_CODE_FRAC, "ST_CODE_FRAC", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_CODE_RATE, "ST_CODE_RATE", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_SEC_PHASE, "ST_SEC_PHASE", RW, 0, 0x7F7F7F7F, true},
+      {LAO_CH_ST_FLAGS, "ST_FLAGS", RW, 0, 0x1, true},
+      {LAO_CH_ST_SLEW, "ST_SLEW", RW, 0, 0x3FFFFFF, true},
+      {LAO_CH_ST_ACQ_SEARCH, "ST_ACQ_SEARCH", RW, 0, 0x37733F03, true},
+      {LAO_CH_ST_ACQ_START, "ST_ACQ_START", RW, 0, 0x3FFF, true},
+      {LAO_CH_ST_ACQ_BIN, "ST_ACQ_BIN", RW, 0, 0xFFFFFFFF, true},
+      {LAO_CH_ST_ACQ_TEST, "ST_ACQ_TEST", RW, 0, 0xFF, true},
+      {LAO_CH_CMD, "CMD", WO, 0, 0, true},
+      {LAO_CH_STATE, "STATE", RO, 0, 0x7FFFF, true},
+      {LAO_CH_LAST_STATUS, "LAST_STATUS", RO, 0, 0xFFFFF, true},
+      {LAO_CH_CPL_COUNT, "CPL_COUNT", RO, 0, 0xFFFFFFFF, true},
+      {LAO_CH_CN0, "CN0", RO, 0, 0xFFFF, true},
+  };
+  return table;
+}
+
+inline uint32_t strobe_mask(uint8_t strb) {
+  uint32_t mask = 0;
+  for (unsigned b = 0; b < 4; ++b) {
+    if (strb & (1u << b)) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+inline uint64_t strobe_mask64(uint8_t strb) {
+  uint64_t mask = 0;
+  for (unsigned b = 0; b < 8; ++b) {
+    if (strb & (1u << b)) mask |= 0xFFull << (8 * b);
+  }
+  return mask;
+}
+
+// Checks ID and BUILD against the parameters the binary was built with.
+inline void check_build(tb::Bench& bench) {
+  const uint32_t id = bench.read(LAO_ID);
+  bench.check(id == LAO_ID_VALUE, "ID 0x%08x", id);
+  const uint32_t build = bench.read(LAO_BUILD);
+  bench.check(LAO_BUILD_ENGINES(build) == bench.build.engines &&
+                  ((build & LAO_BUILD_ACQ) != 0) == bench.build.acq &&
+                  ((build & LAO_BUILD_DATA_TAPS) != 0) == bench.build.data_taps &&
+                  ((build & LAO_BUILD_VEVL_TAPS) != 0) == bench.build.vevl_taps &&
+                  LAO_BUILD_CHANNELS(build) == bench.build.channels() &&
+                  LAO_BUILD_VERSION(build) == 0x0100 && (build & 0x80) == 0,
+              "BUILD 0x%08x does not match the build", build);
+}
+
+// Releases every channel and waits for every outstanding command to complete.
+inline void drain_commands(tb::Bench& bench, uint8_t tag, uint64_t limit = 20000) {
+  for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
+    bench.command(chan, LAO_OP_RELEASE, tag, tb::Expect::done());
+  }
+  bench.wait_for([&] { return bench.records.all_complete(); }, limit, "every completion");
+  bench.records.check_all_complete();
+}
+
+}  // namespace tests
+
+#endif
