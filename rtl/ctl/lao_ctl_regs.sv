@@ -288,9 +288,9 @@ module lao_ctl_regs
 
       // status bits, set wins over clear
       irq_status <= (irq_status & ~(wr_at(2'd0, 8'h20) ? write_bits[IRQ_BITS-1:0] : '0)) | irq_set;
-      sticky <= (sticky & ~(wr_at(
-          2'd0, 8'h28
-      ) ? write_bits[3:0] : 4'h0)) | {drop_event, late_event, queue_full_event, overrun_event};
+      sticky <= (sticky & ~((wr_at(2'd0, 8'h28) ? write_bits[3:0] : 4'h0) |
+                            {3'b000, wr_at(2'd1, 8'h04)})) |
+                {drop_event, late_event, queue_full_event, overrun_event};
       late_channels <= (late_channels & ~(wr_at(
           2'd0, 8'h48
       ) ? write_bits[NUM_CH-1:0] : '0)) | late_update[NUM_CH-1:0];
