@@ -110,16 +110,25 @@ elab-top: check-units
 	done
 
 # TEST SUMMARY
-# Every registered test runs, and the target fails afterwards if any of them failed.
+# Every registered test runs, TEST_JOBS at a time, each in its own build folder with its output in
+# build/logs/. Shared builds listed in TEST_PREREQS are made first so that parallel tests never
+# build the same binary twice. The target fails afterwards if any test failed.
+TEST_JOBS    ?= 4
+TEST_PREREQS ?=
+
 test:
-	@passed=0; failed=0; failures=""; \
-	for t in $(TESTS); do \
-	  if $(MAKE) --no-print-directory test-$$t; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); failures="$$failures $$t"; fi; \
+	@mkdir -p $(BUILD)/logs
+	@$(if $(strip $(TEST_PREREQS)),$(MAKE) --no-print-directory $(TEST_PREREQS),true)
+	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1 && echo "PASS {}" || echo "FAIL {}"' \
+	  | tee $(BUILD)/logs/summary.txt
+	@passed=$$(grep -c '^PASS ' $(BUILD)/logs/summary.txt || true); \
+	failed=$$(grep -c '^FAIL ' $(BUILD)/logs/summary.txt || true); \
+	for t in $$(sed -n 's/^FAIL //p' $(BUILD)/logs/summary.txt); do \
+	  echo "---- $$t (last lines of build/logs/$$t.log)"; tail -25 $(BUILD)/logs/$$t.log; \
 	done; \
-	[ -z "$$failures" ] || echo "failed:$$failures"; \
 	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 
 # MUTANTS
 # mutant-build only compiles a mutated copy, so that a fault that breaks the build is told apart

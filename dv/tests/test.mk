@@ -1,4 +1,5 @@
 TOP_TESTS := top-reset top-codes top-dumps top-commands top-track
+TEST_PREREQS += $(TOP_TB_DIR)/Vlao_top
 TESTS += $(TOP_TESTS)
 
 # HARNESS BUILD
