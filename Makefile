@@ -37,15 +37,17 @@ TESTS :=
 DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
            $(ROOT)/dv/bind/lao_bind_common.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_chk.sv) \
-           $(ROOT)/dv/bind/lao_ctl_cov.sv \
+           $(ROOT)/dv/bind/lao_ctl_cov.sv $(ROOT)/dv/bind/lao_plan_cov.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_bind.sv)
 include $(shell find $(ROOT)/dv -name test.mk | sort)
+include $(ROOT)/dv/formal/formal.mk
+include $(ROOT)/dv/coverage/coverage.mk
 
 .PHONY: help lint lint-units lint-top elab elab-units elab-top test mutants mutant-build check-units \
         clean
 
 help:
-	@echo "targets: lint test elab mutants lint-units elab-units clean"
+	@echo "targets: lint test elab formal coverage mutants lint-units elab-units clean"
 	@echo "tests: $(TESTS)"
 
 # LINT

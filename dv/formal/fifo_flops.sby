@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 10
+cover: mode cover
+cover: depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang lao_pkg.sv lao_ram_1r1w.sv lao_fifo.sv lao_fv_peek.sv lao_fifo_fv.sv --top lao_fifo_fv -G DEPTH=3 -G WIDTH=4
+prep -top lao_fifo_fv
+
+[files]
+../../rtl/common/lao_pkg.sv
+../../rtl/common/lao_ram_1r1w.sv
+../../rtl/common/lao_fifo.sv
+lao_fv_peek.sv
+lao_fifo_fv.sv

@@ -1,0 +1,44 @@
+# FORMAL PROOFS
+# Each .sby file has a prove task, closed by k-induction or by PDR, and a cover task that shows the
+# harness reaches the states its properties are about. A failed, undecided or timed-out task fails.
+FORMAL_DIR     := $(ROOT)/dv/formal
+FORMAL_BUILD   := $(BUILD)/formal
+FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp rep_axi
+SBY            ?= sby
+FORMAL_TIMEOUT ?= 1200
+
+# formal_task(PROOF,TASK) runs one task in $(FORMAL_BUILD)/PROOF_TASK. A prove task passes only on
+# an unbounded proof, a cover task only when every cover statement is reached.
+define formal_task
+	rm -rf $(FORMAL_BUILD)/$(1)_$(2)
+	mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) \
+	  > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1 || \
+	  { tail -20 $(FORMAL_BUILD)/$(1)_$(2).log; echo "formal $(1) $(2): FAIL"; exit 1; }
+	grep -q '^PASS' $(FORMAL_BUILD)/$(1)_$(2)/status || { echo "formal $(1) $(2): no PASS status"; exit 1; }
+	$(if $(filter prove,$(2)),grep -Eq 'successful proof by k-induction|\(abc pdr\) returned PASS' \
+	  $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt || { echo "formal $(1) $(2): no unbounded proof"; exit 1; })
+	$(if $(filter cover,$(2)),! grep -q 'unreached cover statement' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt || \
+	  { echo "formal $(1) $(2): cover statement not reached"; exit 1; })
+	@echo "formal $(1) $(2): PASS"
+endef
+
+define formal_proof
+.PHONY: formal-$(1)
+formal-$(1):
+	$$(call formal_task,$(1),prove)
+	$$(call formal_task,$(1),cover)
+endef
+
+$(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(p))))
+
+.PHONY: formal
+formal:
+	@passed=0; failed=0; failures=""; \
+	for p in $(FORMAL_PROOFS); do \
+	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-$$p; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); failures="$$failures $$p"; fi; \
+	done; \
+	[ -z "$$failures" ] || echo "formal failed:$$failures"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
