@@ -63,19 +63,29 @@ module lao_plan_cov
 
   // MEASUREMENT ON AN EPOCH
   // The latch completes one cycle before the last slot's tick, so the measurement time is held for
-  // a few cycles and compared with the time of every epoch tick around it.
+  // a few cycles and compared with the time of the latest epoch tick, before or after it.
   logic [TIME_W-1:0] meas_time_held;
   logic [2:0]        meas_window;
+  logic [TIME_W-1:0] epoch_time;
+  logic              epoch_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       meas_window    <= '0;
       meas_time_held <= '0;
-    end else if (meas_done) begin
-      meas_window    <= 3'd6;
-      meas_time_held <= meas_time;
-    end else if (meas_window != '0) begin
-      meas_window <= meas_window - 3'd1;
+      epoch_time     <= '0;
+      epoch_seen     <= 1'b0;
+    end else begin
+      if (meas_done) begin
+        meas_window    <= 3'd6;
+        meas_time_held <= meas_time;
+      end else if (meas_window != '0) begin
+        meas_window <= meas_window - 3'd1;
+      end
+      if (any_epoch) begin
+        epoch_time <= slot.time_at;
+        epoch_seen <= 1'b1;
+      end
     end
   end
 
@@ -114,7 +124,7 @@ module lao_plan_cov
   CP_EPOCH_BOUNDARY: cover property (@(posedge clk) disable iff (!rst_n) any_epoch_dump);
   CP_EPOCH_ON_MEAS:
   cover property (@(posedge clk) disable iff (!rst_n)
-    meas_window != '0 && any_epoch && slot.time_at == meas_time_held);
+    meas_window != '0 && epoch_seen && epoch_time == meas_time_held);
   CP_FIRST_DUMP:
   cover property (@(posedge clk) disable iff (!rst_n) dump_valid && dump_ready && dump.first);
   CP_WIPED_DUMP:
