@@ -374,8 +374,13 @@ sums (fewer in builds without the very-early and very-late or the data taps).
 Measurement latch
 -----------------
 
-On the sample that carries the measurement mark every channel latches, in its own slot, the values
-that the sample uses: carrier cycles and phase, carrier frequency, chip index and fraction, code rate,
+A measurement mark is honoured only on a sample issued at least 1,024 samples after the previous
+measurement sample (the first mark after reset is always honoured). A mark closer than that is
+ignored, so nothing is latched, ``MEAS_COUNT`` does not count it and no records are sent for it. The
+holdoff gives control the time to read every latch into records before the next measurement.
+
+On the sample that carries an honoured measurement mark every channel latches, in its own slot, the
+values that the sample uses: carrier cycles and phase, carrier frequency, chip index and fraction, code rate,
 epoch count and secondary indices, with its generation and whether it is running. If the sample is a
 code epoch the latched values are the post-wrap values and E includes that epoch. If it is a boundary
 the latched values include anything applied on it.

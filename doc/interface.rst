@@ -651,6 +651,8 @@ Where requests meet
      - the latched state is the post-wrap state and the epoch count includes that epoch
    * - measurement strobe on a boundary
      - the latched state includes what the boundary applied
+   * - two measurement strobes less than 1,024 samples apart
+     - the later one is ignored (Datapath arithmetic, Measurement latch)
    * - acquisition handoff and release
      - whichever is evaluated first wins; a handoff after the release is dropped, and a release after
        the handoff stops the started channel

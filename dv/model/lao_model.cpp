@@ -297,7 +297,14 @@ void Model::sample(int8_t i, int8_t q, bool meas) {
     time_ = time_load_value_;
     time_load_armed_ = false;
   }
-  if (meas) meas_count_++;
+  // A mark within the measurement holdoff of the previous measurement sample is ignored.
+  meas = meas && meas_gap_ >= kMeasHoldoff;
+  if (meas) {
+    meas_gap_ = 1;
+    meas_count_++;
+  } else if (meas_gap_ < kMeasHoldoff) {
+    meas_gap_++;
+  }
 
   for (int chan = 0; chan < num_channels(); ++chan) {
     process(chan, channels_[chan], xi, xq, meas, time_load_mark);

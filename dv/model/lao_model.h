@@ -294,6 +294,8 @@ class Model {
   bool time_load_armed_ = false;
   uint64_t time_load_value_ = 0;
   uint32_t meas_count_ = 0;
+  static constexpr uint32_t kMeasHoldoff = 1024;   // samples from one measurement to the next
+  uint32_t meas_gap_ = kMeasHoldoff;
 
   std::vector<Dump> dumps_;
   std::vector<Meas> meas_;

@@ -634,12 +634,16 @@ void test_boundaries() {
   dumps = model.take_dumps();
   check(dumps.size() == 1 && dumps[0].count == 16 * code_len, "stale update dropped");
 
-  // Measurement latch on every channel of the sample
+  // Measurement latch on every channel of the sample. Marks came on every sample, and only one in
+  // every 1,024 samples is honoured because of the measurement holdoff.
+  const int marked = 2 * 16 * int(code_len) + 10;
+  const int honoured = (marked + 1023) / 1024;
   std::vector<lao::Meas> meas = model.take_meas();
-  check(meas.size() == size_t(2 * 16 * code_len + 10) * 6, "measurement per channel per strobe");
+  check(meas.size() == size_t(honoured) * 6, "measurement per channel per honoured strobe",
+        std::to_string(meas.size()));
   int running = 0;
   for (const lao::Meas& m : meas) running += m.running ? 1 : 0;
-  check(running == 2 * 16 * int(code_len) + 10, "only the started channel runs");
+  check(running == honoured, "only the started channel runs");
 
   // Release stops at once and discards the partial integration
   uint64_t now = model.samples_issued();

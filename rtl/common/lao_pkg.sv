@@ -409,6 +409,7 @@ package lao_pkg;
 
   // TIMING CONSTANTS
   localparam int unsigned START_LEAD_SAMPLES  = 64;        // minimum start sample lead
+  localparam int unsigned MEAS_HOLDOFF        = 1024;      // samples from one measurement to the next
   localparam logic [TIME_W-1:0] START_RANGE_SAMPLES = 64'd1 << 32;
   localparam int unsigned NCO_RSP_BOUND      = 8;         // cycles from request to answer
   localparam int unsigned EVAL_BOUND         = 64;        // cycles from queue head to evaluation while the stream accepts

@@ -15,9 +15,17 @@ module lao_nco_seq
     output logic             [TIME_W-1:0] time_now
 );
 
+  localparam int unsigned GAP_W = $clog2(MEAS_HOLDOFF + 1);
+
   logic [TIME_W-1:0] time_q;
   logic [TIME_W-1:0] sample_time;
   logic              pop;
+  logic [ GAP_W-1:0] meas_gap;  // samples since the last measurement sample, saturating
+  logic              meas_take;
+
+  // A mark closer than MEAS_HOLDOFF samples to the previous measurement is ignored, so that control
+  // has read every latch before the next measurement overwrites it.
+  assign meas_take   = smp_in.meas && meas_gap == GAP_W'(MEAS_HOLDOFF);
 
   // The next sample is taken in the cycle of slot 2, so samples can issue back to back.
   assign pop         = smp_in.valid && (!seq_valid || seq_slot == SLOT_W'(SLOTS - 1));
@@ -32,12 +40,18 @@ module lao_nco_seq
       seq_meas  <= 1'b0;
       seq_tload <= 1'b0;
       time_q    <= '0;
+      meas_gap  <= GAP_W'(MEAS_HOLDOFF);
     end else if (pop) begin
       seq_valid <= 1'b1;
       seq_slot  <= '0;
-      seq_meas  <= smp_in.meas;
+      seq_meas  <= meas_take;
       seq_tload <= smp_in.tload;
       time_q    <= sample_time + TIME_W'(1);
+      if (meas_take) begin
+        meas_gap <= GAP_W'(1);
+      end else if (meas_gap != GAP_W'(MEAS_HOLDOFF)) begin
+        meas_gap <= meas_gap + GAP_W'(1);
+      end
     end else if (seq_valid && seq_slot != SLOT_W'(SLOTS - 1)) begin
       seq_slot <= seq_slot + SLOT_W'(1);
     end else begin

@@ -87,6 +87,7 @@ module tb_nco;
   int cycle = 0;
   int density = 40;
   int samples_to_meas = 150;
+  int meas_gap = MEAS_HOLDOFF;
   int samples_to_tload = 4000;
   int meas_read_from = -1;
   int meas_done_cycle = -1;
@@ -733,6 +734,12 @@ module tb_nco;
       if (issued.size() == 0) begin
         fail($sformatf("cycle %0d: slot cycle without an issued sample", cycle));
       end else begin
+        // measurement holdoff, decided once per sample
+        if (slot.slot.slot == 2'd0) begin
+          issued[0].meas = issued[0].meas && meas_gap >= MEAS_HOLDOFF;
+          if (issued[0].meas) meas_gap = 1;
+          else if (meas_gap < MEAS_HOLDOFF) meas_gap++;
+        end
         head = issued[0];
         if (slot.slot.time_at != head.time_at || slot.slot.smp != head.smp) begin
           fail($sformatf(
@@ -930,7 +937,7 @@ module tb_nco;
       s.tload = 1'b0;
       if (--samples_to_meas <= 0) begin
         s.meas          = 1'b1;
-        samples_to_meas = int'(rnd(60, 400));
+        samples_to_meas = int'(rnd(60, 1600));
       end
       if (--samples_to_tload <= 0 && !fifo_has_tload()) begin
         s.tload          = 1'b1;
