@@ -77,7 +77,7 @@ inline const std::vector<Register>& channel_registers() {
       {LAO_CH_LOOP(2), "LOOP2", RW, 0x00000512, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(3), "LOOP3", RW, 0x50058CA3, 0xFF0FFFFF, true},
       {LAO_CH_LOOP(4), "LOOP4", RW, 0x08001555, 0xFFFFFFFF, true},
-      {LAO_CH_LOOP(5), "LOOP5", RW, 0x2400199A, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(5), "LOOP5", RW, 0x24002666, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(6), "LOOP6", RW, 0, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(7), "LOOP7", RW, 0, 0xFFFFFFFF, true},
       {LAO_CH_REC_EN, "REC_EN", RW, 0, 0xF, true},

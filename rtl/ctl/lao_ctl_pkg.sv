@@ -39,7 +39,7 @@ package lao_ctl_pkg;
   localparam logic [LOOP_WORDS-1:0][31:0] LOOP_RESET = {
     32'h0000_0000,
     32'h0000_0000,
-    32'h2400_199A,
+    32'h2400_2666,
     32'h0800_1555,
     32'h5005_8CA3,
     32'h0000_0512,
