@@ -40,6 +40,7 @@ DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
            $(ROOT)/dv/bind/lao_ctl_cov.sv $(ROOT)/dv/bind/lao_plan_cov.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_bind.sv)
 include $(shell find $(ROOT)/dv -name test.mk | sort)
+include $(ROOT)/dv/tests/review.mk
 include $(ROOT)/dv/formal/formal.mk
 include $(ROOT)/dv/coverage/coverage.mk
 

@@ -33,7 +33,7 @@ coverage:
 	@$(foreach t,$(COV_TOP_TESTS),$(call cov_refresh,$(call cov_top_data,$(t)),cover-$(t),$(RTL_DIR));)
 	mkdir -p $(COV_BUILD)
 	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD) --target $(COV_TARGET) \
-	  --exclusions $(COV_EXCLUSIONS) --plan $(COV_PLAN) \
+	  --exclusions $(COV_EXCLUSIONS) --plan $(COV_PLAN) --known $(KNOWN_ISSUES) \
 	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$(call cov_unit_pass,$(t))') \
 	  $(foreach t,$(COV_TOP_TESTS),--run $(t) $(call cov_top_data,$(t)) $(call cov_top_log,$(t)) '^PASS $(t) ') \
 	  2>&1 | tee $(COV_BUILD)/report.txt

@@ -87,6 +87,7 @@ def main():
     parser.add_argument("--plan", required=True)
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--known", help="known issues list; entries 'coverage:<problem>' do not fail")
     parser.add_argument("--run", nargs=4, action="append", default=[],
                         metavar=("NAME", "DATA", "LOG", "PASS_REGEX"))
     args = parser.parse_args()
@@ -240,6 +241,19 @@ def main():
         print("  %-24s %s" % (name, state))
         if not state.startswith("hit"):
             problems.append("cover point %s %s" % (name, state))
+
+    # KNOWN ISSUES
+    # A problem listed in the known issues file is printed with its reason and does not fail.
+    known = {}
+    if args.known:
+        with open(args.known) as listing:
+            for line in listing:
+                if line.startswith("coverage:") and "\t" in line:
+                    key, reason = line.rstrip("\n").split("\t", 1)
+                    known[key[len("coverage:"):]] = reason
+    for problem in [p for p in problems if p in known]:
+        print("known issue, %s: %s" % (problem, known[problem]))
+    problems = [p for p in problems if p not in known]
 
     if problems:
         print("\ncoverage target not met:")

@@ -1,0 +1,149 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
+cases through it. Each row below is a fault they could show, with its fix in the design and the test
+or run that covers it. The covering column names make targets. Where it says "planned", the test does
+not exist yet and the row is also listed under Known issues in the README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A backward code slew at a dump boundary, just past the wrap, makes a second epoch a few samples
+       later, so the secondary indices advance twice and a runt dump follows. A forward slew at L = 1
+       loses an epoch.
+     - high
+     - Slews add to the extended phase (epoch count, secondary indices, chip, fraction) with carry and
+       borrow, and the boundary is where the epoch count reaches the start count plus N.
+     - ``test-nco`` (backward slew across the wrap, epoch withdrawn by a backward slew, slews at
+       L = 1)
+   * - An acquire superseded by a release keeps replaying the idle channel's code RAM and blocks the
+       acquisition queue.
+     - high
+     - Cancel with channel and tag to the acquisition engine, acknowledged within a bound; the channel
+       leaves ACQUIRING only after the acknowledgement; one live request per channel.
+     - ``test-top-review-acq-cancel``, ``test-acq`` (cancels, then a detection)
+   * - A new command meeting a commit pending in the NCO unit either reports a retune that took effect
+       as superseded or completes it twice. A release a cycle after a handoff start leaves a running
+       channel that control shows as IDLE.
+     - high
+     - Cancel handshake answered within 8 cycles with cancelled or committed; exactly one completion
+       from that answer; release disarms any armed start or commit.
+     - ``test-top-review-cancel``, ``test-top-review-handoff-release``, ``test-nco`` (cancel meets
+       commit)
+   * - A track start whose start sample has passed never commits with an equality compare, or starts
+       with a stale phase. A running channel has two commit points.
+     - high
+     - S is checked at evaluation against a 64-sample lead and a 2^32-sample range; the NCO loads with a
+       greater-or-equal compare; a time load fails an armed start; phase loads only on a stopped
+       channel.
+     - ``test-top-commands`` (start sample limits, time load against an armed start),
+       ``test-nco`` (start in the past)
+   * - Track-joint with N_INT = 4 and no secondary phase never syncs, and after sync at an arbitrary
+       phase the data dumps straddle symbols.
+     - high
+     - One-epoch dumps until sync unless the phase is supplied, then N_INT at an aligned boundary; with
+       data taps, N_INT is a power of two dividing both data secondary lengths.
+     - ``test-top-review-sync``
+   * - A side-peak step of one subcarrier period lands on the mirror lobe and the monitor oscillates.
+     - high
+     - Steps are multiples of half a subcarrier period, with a half-cycle carrier step on odd multiples.
+     - ``test-accept-sidepeak``
+   * - The handoff phase leaves out the decimator group delay (1.8 chips with three stages at 120 Msps).
+     - high
+     - The group delay for the chosen stage count is a constant correction.
+     - ``test-top-review-drift`` (two stages), ``test-acq`` (handoff with one and two stages)
+   * - Code drift between noncoherent steps loses the gain of a signal several bins from the aided
+       Doppler.
+     - high
+     - Each pass's replay NCO starts at the phase latched at its capture plus the bin's code-rate
+       offset times the elapsed samples.
+     - ``test-top-review-drift``
+   * - The snapshot holds 4 ms only up to 32.77 Msps.
+     - medium
+     - Ten RAMs (163,840 samples) and a 0, 1 or 2 stage rule.
+     - ``test-top-review-rates``
+   * - Acceptance runs do not fit the per-landing test, and independent noise makes the 1 dB
+       comparison meaningless.
+     - medium
+     - The float model runs on the same generated samples; shortened scenarios in the per-landing test;
+       full-length runs in a release target.
+     - ``test-accept-jitter``, ``test-accept-sidepeak``, ``test-accept-range-<build>``,
+       ``test-accept-load`` and ``test-accept-acq`` (shortened, the last two fail, see Known issues),
+       ``accept-full``
+   * - With the output FIFO full a rejected command's records are dropped and a rejection looks like a
+       hang.
+     - medium
+     - Status records are never dropped; per-channel last tag, status and completion count.
+     - ``test-top-commands`` (command storm with the stream held off)
+   * - A code burst into an idle channel races a track start, giving SLVERR part way or tracking on a
+       half-loaded code.
+     - medium
+     - Command evaluation waits while a write burst into the channel is in progress, after dropping the
+       channel's code-idle flag.
+     - ``test-top-commands`` (track command during a code burst), ``test-rep``
+   * - After a reset the same first generation skips the loop reinitialisation and reuses stale state.
+     - medium
+     - The first dump of a generation carries a flag from reset flops; the loop processor reinitialises
+       on it.
+     - ``test-top-commands`` (reset in mid-tracking, then the same command)
+   * - At L mod 64 = 1 or 2 chips from three words are live near the wrap.
+     - medium
+     - The chip window keeps every chip it needs, whatever word it comes from.
+     - ``test-top-dumps`` (L = 1, 65, 66, 129 and 130), ``test-rep``
+   * - The secondary sync search through the single adder does not fit 400 cycles per dump.
+     - medium
+     - One hypothesis per cycle through a wide XOR and population count.
+     - ``test-trk`` (400-cycle service bound), ``test-top-review-sync``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - With a sideband spacing of 0.1 chip and the channel on a side peak, the averaged difference of
+       the code estimates is 0.07 chip and rounds to zero, so the channel stays on the side peak.
+     - high
+     - The monitor compares the averaged difference with the sideband discriminator's response at the
+       side peaks for the committed spacing, held as channel settings.
+     - ``test-top-review-side-narrow``
+   * - A retune of N_INT, or a start with a supplied secondary phase, begins integrations that straddle
+       data symbols.
+     - high
+     - Every change of N takes effect only on a boundary aligned for the new N, and the first
+       integration after a start begins on an aligned epoch.
+     - ``test-top-review-align``
+   * - A lock or loss report from a dump queued before a release and restart moves the new command's
+       channel to TRACKING or fails it.
+     - high
+     - Every report carries its dump's generation and control ignores reports of another generation.
+     - ``test-top-review-stale``
+   * - One-epoch sync dumps of a short code bypass the minimum dump length and overload the loop
+       processor.
+     - high
+     - With sync to run, one epoch must last at least 4,096 samples, or the command is out of range.
+     - ``test-top-review-sync-range``
+   * - The measurement loses whole carrier cycles between strobes.
+     - high
+     - Each carrier NCO has a 32-bit whole-cycle count, latched with the phase and sent in the
+       measurement record.
+     - ``test-top-review-cycles``
+   * - A mode change restarts the loop filters from the Doppler of the original start.
+     - medium
+     - Every dump carries the carrier frequency and code rate in force, and the loop processor
+       reinitialises from the first dump's values.
+     - ``test-top-review-mode-doppler``

@@ -1,0 +1,549 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <vector>
+
+#include "lao_siggen.h"
+#include "lao_test_model.h"
+
+using tb::Bench;
+using tb::Expect;
+
+namespace {
+
+constexpr double kTwo32 = 4294967296.0;
+
+// HELPERS
+
+void fresh_start(Bench& bench) {
+  bench.reset(4);
+  bench.run(4);
+  tests::check_build(bench);
+  bench.samples.sent = 0;
+}
+
+uint32_t state_word(Bench& bench, unsigned chan) { return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE); }
+
+uint32_t rate_for(uint32_t code_len, unsigned epochs, unsigned samples) {
+  return static_cast<uint32_t>((uint64_t(epochs) * code_len << 32) / samples);
+}
+
+uint64_t epoch_sample(const lao::ChannelSettings& s, uint64_t k) {
+  const uint64_t span = k * s.code_len << 32;
+  return s.start + (span + s.code_rate - 1) / s.code_rate;
+}
+
+struct AcqRecord {
+  unsigned chan = 0;
+  uint64_t cycle = 0;
+  uint64_t time_at = 0;
+  uint16_t chip = 0;
+  uint32_t frac = 0;
+  int32_t carr_freq = 0;
+  uint32_t code_rate = 0;
+  uint16_t peak = 0;
+  uint16_t second = 0;
+  unsigned delay = 0;
+  unsigned bin = 0;
+  bool detected = false;
+  bool range_error = false;
+  uint8_t tag = 0;
+};
+
+// Keeps every acquisition record besides the usual record checks.
+void listen(Bench& bench, std::vector<AcqRecord>& results) {
+  bench.sink.on_packet = [&bench, &results](const std::vector<uint64_t>& words, uint64_t at) {
+    bench.records.on_packet(words, at);
+    if (LAO_HDR_TYPE(words[0]) != LAO_REC_ACQ || words.size() != 6) return;
+    AcqRecord record;
+    record.chan = LAO_HDR_CHAN(words[0]);
+    record.cycle = at;
+    record.time_at = words[1];
+    record.chip = static_cast<uint16_t>(words[2] & 0x3FFF);
+    record.frac = static_cast<uint32_t>(words[2] >> 32);
+    record.carr_freq = static_cast<int32_t>(words[3]);
+    record.code_rate = static_cast<uint32_t>(words[3] >> 32);
+    record.peak = static_cast<uint16_t>(words[4]);
+    record.second = static_cast<uint16_t>(words[4] >> 16);
+    record.delay = static_cast<unsigned>((words[4] >> 32) & 0x3FF);
+    record.bin = static_cast<unsigned>((words[4] >> 48) & 0x3F);
+    record.detected = (words[4] >> 56) & 1;
+    record.range_error = (words[4] >> 57) & 1;
+    record.tag = static_cast<uint8_t>(words[5]);
+    results.push_back(record);
+  };
+}
+
+void stop_listening(Bench& bench) {
+  bench.sink.on_packet = [&bench](const std::vector<uint64_t>& words,
+                                  uint64_t at) { bench.records.on_packet(words, at); };
+}
+
+struct Search {
+  unsigned blocks = 1;
+  unsigned bins = 1;
+  unsigned coherent = 1;
+  unsigned steps = 1;
+  unsigned stages = 2;
+  unsigned sideband = 0;
+  unsigned mode = 0;
+  uint32_t word() const {
+    return (blocks - 1) | ((bins - 1) << 8) | ((coherent - 1) << 16) | ((steps - 1) << 20) | (stages << 24) |
+           (sideband << 26) | (mode << 28);
+  }
+};
+
+// staging registers of an aided search
+void stage_search(Bench& bench, unsigned chan, const Search& search, uint32_t code_len,
+                  const uint8_t sec_len[4],
+                  int32_t carr_freq, uint32_t code_rate, int32_t bin_step, uint32_t start_chip,
+                  const uint8_t sec_phase[4], bool sec_valid) {
+  const uint32_t base = LAO_CH_BASE(chan);
+  bench.write_ok(base + LAO_CH_CODE_LEN, code_len);
+  bench.write_ok(base + LAO_CH_SEC_LEN, LAO_SEC_LEN(sec_len[0], sec_len[1], sec_len[2], sec_len[3]));
+  bench.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(carr_freq));
+  bench.write_ok(base + LAO_CH_ST_CODE_RATE, code_rate);
+  bench.write_ok(base + LAO_CH_ST_ACQ_SEARCH, search.word());
+  bench.write_ok(base + LAO_CH_ST_ACQ_START, start_chip);
+  bench.write_ok(base + LAO_CH_ST_ACQ_BIN, static_cast<uint32_t>(bin_step));
+  bench.write_ok(base + LAO_CH_ST_ACQ_TEST, 0x20);
+  bench.write_ok(base + LAO_CH_ST_SEC_PHASE, LAO_SEC_PHASE(sec_phase[0], sec_phase[1], sec_phase[2],
+                                                           sec_phase[3]));
+  bench.write_ok(base + LAO_CH_ST_FLAGS, sec_valid ? LAO_ST_FLAGS_SEC_VALID : 0);
+}
+
+// Aiding for a signal `offset_bins` bins above the aided values: chip phase of delay 0 and the
+// secondary indices at the expected first capture.
+struct Aiding {
+  int32_t carr_freq;
+  uint32_t code_rate;
+  uint32_t start_chip;
+  uint8_t sec_phase[4];
+};
+
+int32_t rate_step_of(int32_t bin_step) { return static_cast<int32_t>((int64_t(bin_step) * 144010) >> 24); }
+
+Aiding aid(const lao::SignalGenerator& generator, uint64_t capture, const uint8_t sec_len[4],
+           int32_t bin_step,
+           int offset_bins, double window_chips) {
+  const lao::NcoStart truth = generator.nco_start(capture);
+  Aiding aiding;
+  aiding.carr_freq = truth.carr_freq - offset_bins * bin_step;
+  const int64_t rate_offset = offset_bins * int64_t(rate_step_of(bin_step));
+  aiding.code_rate = static_cast<uint32_t>(int64_t(truth.code_rate) - rate_offset);
+  const double length = generator.code_len();
+  double first = truth.code_chip + truth.code_frac / kTwo32 - window_chips / 2.0;
+  int shift = 0;
+  if (first < 0) {
+    first += length;
+    shift = -1;
+  }
+  aiding.start_chip = static_cast<uint32_t>(first);
+  for (unsigned k = 0; k < 4; ++k) {
+    aiding.sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + sec_len[k]) % sec_len[k]);
+  }
+  return aiding;
+}
+
+double code_error(const lao::SignalGenerator& generator, uint64_t sample, uint16_t chip, uint32_t frac) {
+  const lao::Truth truth = generator.truth(sample);
+  const double length = generator.code_len();
+  double error = chip + frac / kTwo32 - (truth.chip + truth.chip_fraction);
+  if (error > length / 2.0) error -= length;
+  if (error < -length / 2.0) error += length;
+  return error;
+}
+
+void feed(Bench& bench, lao::SignalGenerator* generator) {
+  bench.samples.source = [generator](int8_t& i, int8_t& q) {
+    if (!generator) return;
+    const lao::IqSample sample = generator->next();
+    i = sample.i;
+    q = sample.q;
+  };
+  bench.samples.spacing = 3;
+}
+
+void stop_feed(Bench& bench) {
+  bench.samples.spacing = 0;
+  bench.samples.source = nullptr;
+  bench.samples.strobe_samples.clear();
+  bench.run(30);
+}
+
+constexpr double kSampleRate = 120e6;
+constexpr uint32_t kCodeLen = 1022;
+constexpr int32_t kBinStep = 116499;  // about 3.26 kHz at 120 Msps, a code-rate step of 999
+
+// AIDED SEARCH ON A GENERATED SIGNAL
+// The code length must be even: the generator restarts the subcarrier with every code period, so
+// with an odd length the sideband seen by the acquisition mixer jumps by half a cycle at each epoch.
+
+struct SearchRun {
+  double sample_rate;
+  uint32_t code_len;
+  Search search;
+  int offset_bins;  // signal bin above the aided one
+  double cn0;
+  uint64_t seed;
+  unsigned chan;
+  uint8_t tag;
+};
+
+struct SearchOutcome {
+  bool seen = false;
+  AcqRecord record;
+  double drift = 0.0;  // chips the signal ran from the aided rate between command and result
+  double error = 0.0;  // handoff phase against the signal, chips
+};
+
+SearchOutcome run_search(Bench& bench, const SearchRun& run) {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  std::vector<AcqRecord> results;
+  listen(bench, results);
+
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  const lao::ChannelCodes codes = lao::make_channel_codes(run.seed, run.code_len, sec_len);
+  lao::SignalConfig config;
+  config.sample_rate = run.sample_rate;
+  config.doppler = 41000.0;
+  config.code_phase = 612.4;
+  config.cn0 = run.cn0;
+  config.gain = 5.0;
+  config.seed = run.seed;
+  lao::SignalGenerator generator(config, codes);
+  tests::load_codes(bench, run.chan, codes);
+  feed(bench, &generator);
+  bench.wait_for([&] { return bench.samples.sent >= 3000; }, 20000, "samples before the command");
+
+  const uint64_t command_time = bench.samples.sent;
+  const double rate_chips = generator.nco_start(command_time).code_rate / kTwo32;
+  const double window = 256.0 * run.search.blocks * (1 << run.search.stages) * rate_chips;
+  const Aiding aiding = aid(generator, command_time + 100, sec_len, kBinStep, run.offset_bins, window);
+  stage_search(bench, run.chan, run.search, run.code_len, sec_len, aiding.carr_freq, aiding.code_rate,
+               kBinStep,
+               aiding.start_chip, aiding.sec_phase, true);
+  bench.write_ok(LAO_CH_BASE(run.chan) + LAO_CH_REC_EN, 0);
+  bench.command(run.chan, LAO_OP_ACQUIRE, run.tag, Expect::done());
+
+  SearchOutcome outcome;
+  bench.wait_for([&] { return !results.empty(); }, 6000000, "the acquisition record");
+  const uint64_t result_time = bench.samples.sent;
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the handoff start");
+  stop_feed(bench);
+  stop_listening(bench);
+
+  bench.check(results.size() == 1, "%zu acquisition records", results.size());
+  if (results.empty()) return outcome;
+  outcome.seen = true;
+  outcome.record = results.front();
+  const AcqRecord& record = outcome.record;
+  const unsigned half = run.search.bins / 2;
+  const int32_t rate_step = rate_step_of(kBinStep);
+  outcome.drift = double(result_time - command_time) * run.offset_bins * rate_step / kTwo32;
+  bench.note("detected %u bin %u delay %u peak %u second %u", record.detected, record.bin, record.delay,
+             record.peak, record.second);
+  bench.check(record.detected && !record.range_error && record.tag == run.tag,
+              "record detected %u range %u tag 0x%02x", record.detected, record.range_error, record.tag);
+  if (!record.detected) return outcome;
+
+  bench.check(record.bin == half + run.offset_bins, "peak in bin %u, signal in bin %u", record.bin,
+              half + run.offset_bins);
+  const int32_t offset = static_cast<int32_t>(record.bin) - static_cast<int32_t>(half);
+  const int32_t expected_freq =
+      static_cast<int32_t>(static_cast<uint32_t>(aiding.carr_freq) +
+                           static_cast<uint32_t>(offset * kBinStep));
+  const uint32_t expected_rate = aiding.code_rate + static_cast<uint32_t>(offset * rate_step);
+  bench.check(record.carr_freq == expected_freq && record.code_rate == expected_rate,
+              "handoff words %d and %u, bin %u gives %d and %u", record.carr_freq, record.code_rate,
+              record.bin, expected_freq, expected_rate);
+  outcome.error = code_error(generator, record.time_at, record.chip, record.frac);
+  bench.note("handoff at %llu off the signal by %+.3f chip", static_cast<unsigned long long>(record.time_at),
+             outcome.error);
+  bench.check(std::fabs(outcome.error) < 0.35, "handoff phase %+.3f chip off the signal", outcome.error);
+  bench.check(LAO_STATE_STATE(state_word(bench, run.chan)) == LAO_PULL_IN,
+              "channel not running after the handoff");
+  tests::drain_commands(bench, 0xEE);
+  return outcome;
+}
+
+// CODE DRIFT AND GROUP DELAY
+// A 64-bin search of eight noncoherent steps with two halfband stages at 120 Msps, for a signal 20
+// bins above the aided Doppler. Between the first capture and the handoff the signal's code runs
+// several chips away from the aided rate, and the two stages delay the decimated samples by 6 input
+// samples (about half a chip). The peak must sit in the signal's bin, and the handoff phase must
+// hold on its sample to well within a decimated sample.
+
+LAO_TEST(review_drift, "top-review-drift") {
+  SearchRun run{120e6, 1022, Search(), 20, 65.0, 0xD81F, 9, 0xA1};
+  run.search.bins = 64;
+  run.search.steps = 8;
+  run.search.stages = 2;
+  const SearchOutcome outcome = run_search(bench, run);
+  bench.note("code drift over the search %.2f chips", outcome.drift);
+  bench.check(outcome.seen && outcome.drift > 2.0, "the signal drifted only %.2f chips during the search",
+              outcome.drift);
+}
+
+// SNAPSHOT CAPACITY
+// Four code periods of the 10,230-chip code coherent: 163,680 samples at 40 Msps without a stage,
+// which fills the ten snapshot RAMs, and 120,000 decimated samples at 120 Msps with two stages.
+
+LAO_TEST(review_rates, "top-review-rates") {
+  SearchRun full{40e6, 10230, Search(), 0, 55.0, 0x5A40, 2, 0xC1};
+  full.search.coherent = 4;
+  full.search.stages = 0;
+  run_search(bench, full);
+  SearchRun fast{120e6, 10230, Search(), 0, 55.0, 0x5A78, 20, 0xC2};
+  fast.search.coherent = 4;
+  fast.search.stages = 2;
+  run_search(bench, fast);
+}
+
+// RELEASE JUST AFTER A HANDOFF START
+// The release is written as soon as the acquisition record leaves, so it is evaluated while the
+// handoff start is armed and before its start sample. The acquire is superseded, and the channel
+// must never run: no dump and no measurement record from it afterwards.
+
+LAO_TEST(review_handoff_release, "top-review-handoff-release") {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  std::vector<AcqRecord> results;
+  listen(bench, results);
+
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  const lao::ChannelCodes codes = lao::make_channel_codes(0x4A4D, kCodeLen, sec_len);
+  lao::SignalConfig config;
+  config.sample_rate = kSampleRate;
+  config.doppler = -7000.0;
+  config.code_phase = 77.7;
+  config.cn0 = 60.0;
+  config.gain = 5.0;
+  config.seed = 505;
+  lao::SignalGenerator generator(config, codes);
+
+  const unsigned chan = 14;
+  tests::load_codes(bench, chan, codes);
+  feed(bench, &generator);
+  bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the command");
+
+  Search search;
+  search.bins = 3;
+  search.steps = 1;
+  const uint64_t command_time = bench.samples.sent;
+  const double window = 256.0 * 4 * generator.nco_start(command_time).code_rate / kTwo32;
+  const Aiding aiding = aid(generator, command_time + 100, sec_len, kBinStep, 0, window);
+  stage_search(bench, chan, search, kCodeLen, sec_len, aiding.carr_freq, aiding.code_rate, kBinStep,
+               aiding.start_chip, aiding.sec_phase, true);
+  bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+  bench.command(chan, LAO_OP_ACQUIRE, 0xB1, Expect::superseded());
+
+  bench.wait_for([&] { return !results.empty(); }, 400000, "the acquisition record");
+  bench.axil.zero_gap_next = true;
+  bench.post_command(chan, LAO_OP_RELEASE, 0xB2, Expect::done());
+  bench.wait_for([&] { return bench.records.all_complete(); }, 5000, "the release");
+  const uint64_t released_at = bench.samples.sent;
+  bench.check(!results.empty() && results.front().detected, "no detection to hand off");
+  if (results.empty() || !results.front().detected) {
+    stop_feed(bench);
+    stop_listening(bench);
+    return;
+  }
+  const AcqRecord& record = results.front();
+  bench.note("record at cycle %llu, handoff sample %llu, release completed at sample %llu",
+             static_cast<unsigned long long>(record.cycle), static_cast<unsigned long long>(record.time_at),
+             static_cast<unsigned long long>(released_at));
+  bench.check(released_at < record.time_at, "release completed after the handoff sample");
+
+  // strobes after the handoff sample, then three code periods
+  const uint64_t period = static_cast<uint64_t>(std::llround(kCodeLen * kTwo32 / record.code_rate));
+  bench.samples.strobe_samples.insert(record.time_at + 10);
+  bench.samples.strobe_samples.insert(record.time_at + 2 * period);
+  bench.wait_for([&] { return bench.samples.sent >= record.time_at + 3 * period; }, 9 * period + 10000,
+                 "samples past the handoff");
+  stop_feed(bench);
+  bench.run(3000);
+  bench.check(bench.read(LAO_MEAS_COUNT) == 2, "MEAS_COUNT %u, 2 strobes", bench.read(LAO_MEAS_COUNT));
+  bench.check(bench.records.dumps[chan].empty() && bench.records.meas[chan].empty(),
+              "released channel sent %zu dumps and %zu measurements", bench.records.dumps[chan].size(),
+              bench.records.meas[chan].size());
+  bench.check(LAO_STATE_STATE(state_word(bench, chan)) == LAO_IDLE, "channel not IDLE");
+  stop_listening(bench);
+  tests::drain_commands(bench, 0xEE);
+}
+
+// ACQUIRE ENDED BY A RELEASE
+// A long search is released in the middle of its replay. The engine must free the channel's code
+// memory and the queue: the release completes within a short bound, a code burst into the channel
+// is accepted at once, and a short search on another channel runs to its result. A queued request
+// is dropped by its release, and a second acquire on a searching channel replaces the first.
+
+LAO_TEST(review_acq_cancel, "top-review-acq-cancel") {
+  fresh_start(bench);
+  std::vector<AcqRecord> results;
+  listen(bench, results);
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  const uint8_t no_phase[4] = {};
+  for (unsigned chan : {3u, 5u, 6u}) {
+    tests::load_codes(bench, chan, lao::make_channel_codes(0xCA0 + chan, kCodeLen, sec_len));
+  }
+  feed(bench, nullptr);
+
+  const uint32_t rate = static_cast<uint32_t>(std::llround(lao::E5_CHIP_RATE / kSampleRate * kTwo32));
+  Search longer;
+  longer.bins = 64;
+  longer.steps = 8;
+  Search shorter;
+  shorter.bins = 1;
+  for (unsigned chan : {3u, 6u}) stage_search(bench, chan, longer, kCodeLen, sec_len, 0, rate, kBinStep, 10,
+                                              no_phase, false);
+  stage_search(bench, 5, shorter, kCodeLen, sec_len, 0, rate, kBinStep, 10, no_phase, false);
+  const auto acq_status = [&] { return bench.read(LAO_ACQ_STATUS); };
+
+  // release in the middle of the replay
+  bench.command(3, LAO_OP_ACQUIRE, 0x31, Expect::superseded());
+  bench.wait_for([&] { return LAO_STATE_STATE(state_word(bench,
+                                                         3)) == LAO_ACQUIRING && (acq_status() & 1); }, 4000,
+                 "search under way");
+  bench.run(60000);
+  bench.check(acq_status() & 1, "search finished before the release");
+  bench.command(3, LAO_OP_RELEASE, 0x32, Expect::done());
+  const uint64_t posted = bench.cycle;
+  bench.wait_for([&] { return bench.records.all_complete(); }, 2000, "the release");
+  bench.note("release of a searching channel completed %llu cycles after its CMD write",
+             static_cast<unsigned long long>(bench.cycle - posted));
+  bench.check(bench.cycle - posted < 200, "release took %llu cycles",
+              static_cast<unsigned long long>(bench.cycle - posted));
+  bench.check(LAO_STATE_STATE(state_word(bench, 3)) == LAO_IDLE, "channel 3 not IDLE after the release");
+  bench.run(20);
+  bench.check(acq_status() == 0, "ACQ_STATUS 0x%08x with nothing to search", acq_status());
+
+  std::vector<uint64_t> words(64);
+  for (auto& word : words) word = bench.rng();
+  auto burst = bench.axi.post_write(LAO_CODE_ADDR(3, 1, 0), words, {}, 5);
+  bench.wait_burst(burst);
+  bench.check(burst->bresp == 0, "code burst into the released channel answered %u", burst->bresp);
+
+  // a short search on another channel must run to its result
+  bench.command(5, LAO_OP_ACQUIRE, 0x51, Expect::accepted());
+  bench.wait_for([&] { return results.size() == 1; }, 200000, "the short search");
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the short search completion");
+  bench.check(results.size() == 1 && results.front().chan == 5 && results.front().tag == 0x51,
+              "short search answered %zu records", results.size());
+  tests::drain_commands(bench, 0x5F);
+
+  // a queued request dropped by its release
+  bench.command(6, LAO_OP_ACQUIRE, 0x61, Expect::superseded());
+  bench.wait_for([&] { return (acq_status() & 1) != 0; }, 4000, "channel 6 searching");
+  bench.command(5, LAO_OP_ACQUIRE, 0x52, Expect::superseded());
+  bench.run(200);
+  bench.check(((acq_status() >> 16) & 0x1F) == 2, "ACQ_STATUS 0x%08x with two requests", acq_status());
+  bench.command(5, LAO_OP_RELEASE, 0x53, Expect::done());
+  bench.wait_for([&] { return bench.records.pending(5) == 0; }, 2000, "release of the queued request");
+  bench.run(20);
+  bench.check(((acq_status() >> 16) & 0x1F) == 1 && (acq_status() & 1),
+              "ACQ_STATUS 0x%08x after dropping the queued request", acq_status());
+
+  // a second acquire on the searching channel replaces the first
+  bench.command(6, LAO_OP_ACQUIRE, 0x62, Expect::superseded());
+  bench.wait_for([&] { return bench.records.pending(6) == 1; }, 2000, "the first acquire to end");
+  bench.run(200);
+  const unsigned state = LAO_STATE_STATE(state_word(bench, 6));
+  bench.check(state == LAO_ACQUIRING && ((acq_status() >> 16) & 0x1F) == 1,
+              "after a second acquire: state %u, ACQ_STATUS 0x%08x", state, acq_status());
+  tests::drain_commands(bench, 0x6F);
+  bench.run(20);
+  bench.check(acq_status() == 0 && results.size() == 1, "ACQ_STATUS 0x%08x and %zu records at the end",
+              acq_status(), results.size());
+  stop_feed(bench);
+  stop_listening(bench);
+}
+
+// A COMMAND MEETING A PENDING COMMIT
+// Each channel gets a retune, then straight after it a second retune that ends the first. The pair
+// lands at a different cycle before one of four boundaries on every channel, so the end of the
+// first retune meets its commit from well before to just after. The first retune completes done
+// exactly when a dump of its generation carries its frequency, and superseded otherwise.
+
+LAO_TEST(review_cancel, "top-review-cancel") {
+  fresh_start(bench);
+  const unsigned channels = bench.build.channels();
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    for (unsigned code = 0; code < 4; ++code) {
+      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
+      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
+    }
+  }
+  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
+
+  lao::ChannelSettings s;
+  tests::open_loop(s);
+  s.code_len = 65;
+  s.sec_valid = false;
+  s.code_rate = rate_for(65, 1, 4200);
+  s.carr_freq = 5555;
+  s.start = 300;
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    tests::write_settings(bench, chan, s);
+    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
+    bench.command(chan, LAO_OP_TRACK_JOINT, 0x10, Expect::superseded());
+    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_ST_CARR_FREQ, 1000 + chan);
+  }
+
+  const unsigned groups = 4;
+  const unsigned per_group = channels / groups;
+  feed(bench, nullptr);
+  std::vector<bool> first_done(channels, false);
+  std::vector<int> offsets(channels, 0);
+  for (unsigned group = 0; group < groups; ++group) {
+    const uint64_t boundary = epoch_sample(s, 2 + 2 * group);
+    const uint64_t lead = 40;
+    bench.wait_for([&] { return bench.samples.sent >= boundary - lead; }, 200000, "approach to the boundary");
+    const uint64_t boundary_cycle = bench.cycle + 3 * lead + 2;
+    for (unsigned k = 0; k < per_group; ++k) {
+      const unsigned chan = group * per_group + k;
+      offsets[chan] = -75 + 3 * static_cast<int>(groups * k + group);
+      const uint64_t at = boundary_cycle + offsets[chan];
+      if (bench.cycle < at) bench.run(at - bench.cycle);
+      bench.axil.zero_gap_next = true;
+      bench.wait_op(bench.post_command(chan, LAO_OP_RETUNE, 0x20, Expect::accepted()));
+      bench.axil.zero_gap_next = true;
+      bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_ST_CARR_FREQ, 5000 + chan);
+      bench.axil.zero_gap_next = true;
+      bench.post_command(chan, LAO_OP_RETUNE, 0x21, Expect::done());
+    }
+  }
+  bench.wait_for([&] { return bench.samples.sent > epoch_sample(s, 2 * groups + 4); }, 400000,
+                 "the last commit");
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "every retune");
+  stop_feed(bench);
+  bench.run(3000);
+
+  unsigned done = 0;
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    bool first_committed = false;
+    bool second_committed = false;
+    for (const auto& dump : bench.records.dumps[chan]) {
+      if (!dump.first) continue;
+      first_committed = first_committed || dump.carr_freq == static_cast<int32_t>(1000 + chan);
+      second_committed = second_committed || dump.carr_freq == static_cast<int32_t>(5000 + chan);
+    }
+    int completion = -1;
+    for (const auto& record : bench.records.status[chan]) {
+      if (record.tag == 0x20) completion = record.completion;
+    }
+    done += completion == LAO_DONE;
+    bench.check(second_committed, "channel %u: second retune never committed", chan);
+    bench.check((completion == LAO_DONE && first_committed) ||
+                    (completion == LAO_SUPERSEDED && !first_committed),
+                "channel %u, pair %d cycles from the boundary: first retune completed %d, committed %u", chan,
+                offsets[chan], completion, first_committed);
+  }
+  bench.note("%u of %u first retunes committed before the second ended them", done, channels);
+  bench.check(done > 0 && done < channels, "all %u first retunes had the same outcome", channels);
+  tests::drain_commands(bench, 0xEE);
+}
+
+}  // namespace
+
