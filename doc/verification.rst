@@ -187,7 +187,9 @@ Acceptance
 The acceptance tests run the five customer use cases on the whole block through its ports. They use
 the harness of the top tests, and every dump, measurement record and symbol record that a scenario
 produces is compared with the bit-exact datapath and loop models, which see the same samples and
-commands. The tests live in ``dv/accept/`` and are registered as ``test-accept-<name>``.
+commands. Acquisition results are judged against the true phase of the generated signal instead,
+because there is no bit-exact acquisition model yet. The tests live in ``dv/accept/`` and are
+registered as ``test-accept-<name>``.
 
 Each test has two lengths. The registered test runs a shortened scenario with the same conditions
 and checks. ``make accept-full`` runs every test at release length (``ACCEPT_LENGTH=full`` does the
@@ -216,8 +218,8 @@ same for a single test target). The release length takes hours, so it is not par
      - five passes with fresh random plans
    * - parameter range (``range-<build>``)
      - each shipped build
-     - 3 dumps per edge at 120 Msps, the 20 Msps edges in ``default`` only, the longest dump in
-       ``one_engine`` only
+     - 3 dumps per edge at 120 Msps, the short-dump edges at 20 Msps in ``default`` only, the
+       longest dump in ``one_engine`` only
      - 12 dumps per edge, every edge at both rates and the longest dump in every build
    * - aided acquisition (``acq``)
      - ``one_engine``
@@ -296,14 +298,14 @@ The parameter-range test runs each edge on its own channel, open loop on random 
      - 128
      - E5a
      - 1
-     - code rate word 2^32 - 1, carrier word -2^31, start one chip before the wrap
+     - code rate word 2^32 - 1, carrier word -2^31, start in the last chip
    * - 1023
      - 4
      - 4400
      - 128
      - E5b
      - 128
-     - ``DATA_EN``, start at the wrap
+     - ``DATA_EN``, start in the last chip
    * - 1
      - 255
      - 4096 (shortest)
@@ -317,7 +319,7 @@ The parameter-range test runs each edge on its own channel, open loop on random 
      - 128
      - joint
      - 127
-     - carrier word 2^31 - 2, start at the wrap
+     - carrier word 2^31 - 2, start in the last chip
    * - 16384
      - 1
      - 16500
@@ -333,18 +335,20 @@ The parameter-range test runs each edge on its own channel, open loop on random 
      - 100
      - rate rounded up so that the dump is the longest allowed
 
-Aided acquisition searches the E5a pilot at 40 Msps with no halfband stage: 3 bins of 125 Hz, 2
-blocks (512 delays), 4 code periods coherent, 4 noncoherent steps, ratio 1.5, secondary phase
-supplied. A single 4 ms capture is not enough at 42 dB-Hz, because a floating-point correlation of
-the generated samples puts the pilot peak only about 7 times above the mean noise cell. The aiding is the true phase at the expected first capture sample with a Doppler error
-below 50 Hz. A trial with the signal counts as a detection when the handoff phase is within 0.5 chip
-of the true phase at its sample. Trials without the signal search for a code that is not in the
-signal. At least 90 % detection is required, with at most 4 % false detections.
+Aided acquisition searches the E5a pilot at 40 Msps with no halfband stage: 1 bin, 2 blocks (512
+delays), 4 code periods coherent, 4 noncoherent steps, ratio 1.5, secondary phase supplied. A single
+4 ms capture is not enough at 42 dB-Hz, because a floating-point correlation of the generated
+samples puts the pilot peak only about 7 times above the mean noise cell. The aiding is the true
+phase at the expected first capture sample with a Doppler error of at most 50 Hz, which costs at
+most 0.6 dB over 4 ms, so one bin is enough. A trial with the signal counts as a detection when the
+handoff phase is within 0.5 chip of the true phase at its sample. Trials without the signal search
+for a code that is not in the signal. At least 90 % detection is required, with at most 4 % false
+detections.
 
 Results
 ~~~~~~~
 
-All results below are from the shortened length, seed 1. The release length has not been run.
+All results are for seed 1. The first table is the shortened length (``make test-accept-<name>``).
 
 .. list-table::
    :header-rows: 1
@@ -354,36 +358,68 @@ All results below are from the shortened length, seed 1. The release length has 
      - figure
      - result
    * - ``test-accept-jitter``
-     - 45 dB-Hz: RTL 0.00305 chip, floating point 0.00315 chip (-0.27 dB). 35 dB-Hz: 0.00196 and 0.00467 chip (-7.6 dB). 7 dumps of each run bit-exact.
+     - 45 dB-Hz: RTL 0.00305 chip, floating point 0.00315 chip (-0.27 dB). 35 dB-Hz: 0.00196 and
+       0.00467 chip (-7.6 dB). 7 dumps of each run bit-exact.
      - pass
    * - ``test-accept-sidepeak``
      - 3 of 3 runs reported at dump 64 (k = 1 or -1) and settled within 0.017 chip.
      - pass
    * - ``test-accept-load``
-     - 1213 dumps, 48 measurement records and 18 symbol records bit-exact, with no overrun, late update or dropped record, and 80 of 80 cross cells hit. The racing search did not detect the 62 dB-Hz signal.
+     - 1213 dumps, 48 measurement records and 18 symbol records bit-exact, with no overrun, late
+       update or dropped record, and 80 of 80 cross cells hit. The racing search did not detect
+       the 62 dB-Hz signal.
      - fail
    * - ``test-accept-range-<build>``
-     - Every edge bit-exact in all five builds, 3 to 20 dumps per edge, and one dump of 524,287 samples in ``one_engine``.
+     - Every edge bit-exact in all five builds, 3 to 20 dumps per edge, and one dump of 524,287
+       samples in ``one_engine``.
      - pass
    * - ``test-accept-acq``
-     - 0 of 1 detected (peak 412, second peak 395, delay 344 of 512), 0 of 1 false detections.
+     - 0 of 1 detected (peak 533, second peak 520, delay 217, aided delay 256), 0 of 1 false
+       detections.
      - fail
+
+The release length has been run for the four tests below. ``test-accept-jitter`` (about 11 hours
+at the speed of the shortened run), ``test-accept-acq`` and the range tests of ``no_acq``,
+``no_data`` and ``no_vevl`` have not been run at release length, and ``make accept-full`` as a whole
+has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 14
+
+   * - target
+     - figure
+     - result
+   * - ``make test-accept-sidepeak ACCEPT_LENGTH=full``
+     - 20 of 20 runs corrected, reported at dump 32, 64 or 96 and settled within 0.033 chip
+     - pass
+   * - ``make test-accept-load ACCEPT_LENGTH=full``
+     - five passes with 5972 dumps, 240 measurement records and 84 symbol records bit-exact and 80 of
+       80 cross cells hit in each pass. The racing search did not detect in any pass.
+     - fail
+   * - ``make test-accept-range-one_engine ACCEPT_LENGTH=full``
+     - every edge at 120 and 20 Msps with 13 to 56 dumps each, and one dump of 524,287 samples,
+       bit-exact
+     - pass
+   * - ``make test-accept-range-default ACCEPT_LENGTH=full``
+     - the same edges, rates and longest dump in the default build, bit-exact
+     - pass
 
 Acquisition at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The acquisition engine detects nothing when driven through the ports, so ``test-accept-acq`` fails and
-``test-accept-load`` fails its racing handoff. We judge the RTL to be wrong. The evidence comes from
-diagnostic variants of ``test-accept-acq`` that are not kept in the tree, run at 62 dB-Hz with 3
-bins, 4 blocks (1024 delays), 1 code period, 1 step and no secondary phase:
+The acquisition engine detects nothing when driven through the ports, so ``test-accept-acq`` fails
+and ``test-accept-load`` fails its racing handoff. We judge the RTL to be wrong. The evidence comes
+from diagnostic variants of ``test-accept-acq`` that are not kept in the tree, run at 62 dB-Hz with
+3 bins, 4 blocks (1024 delays), 1 code period, 1 step and no secondary phase:
 
 * A floating-point correlation of the same samples finds the pilot at the expected delay, 300 times
   above the noise.
 * A bit-level implementation of Acquisition arithmetic on the same 4-bit samples gives a peak of 3673
   at delay 515 and a second peak of 414, a detection. The RTL reports a peak of 309 and a second peak
   of 297 at delay 875.
-* ``ACQ_STATUS`` shows the search starting within 5 samples of the ``CMD`` write, so the capture starts
-  well inside the 512-sample margin of the delay window.
+* ``ACQ_STATUS`` shows the search starting within 5 samples of the ``CMD`` write. The code read
+  that follows is short, so the capture starts well inside the 512-sample margin of the window.
 * Loading the E5a pilot code into all four code slots of every channel, or asking for the E5b
   sideband with the E5a pilot in slot 3, changes nothing, so a wrong code slot or a swapped sideband
   sign is not the cause.

@@ -1,0 +1,79 @@
+ACCEPT_BUILDS := default no_acq no_data no_vevl one_engine
+ACCEPT_RANGE  := $(addprefix accept-range-,$(ACCEPT_BUILDS))
+ACCEPT_TESTS  := accept-jitter accept-sidepeak accept-load accept-acq $(ACCEPT_RANGE)
+TESTS += $(ACCEPT_TESTS)
+
+# build each test runs on
+ACCEPT_BUILD_accept-jitter   := one_engine
+ACCEPT_BUILD_accept-sidepeak := one_engine
+ACCEPT_BUILD_accept-load     := default
+ACCEPT_BUILD_accept-acq      := one_engine
+$(foreach b,$(ACCEPT_BUILDS),$(eval ACCEPT_BUILD_accept-range-$(b) := $(b)))
+
+# plusargs that tell the harness its build parameters
+ACCEPT_PLUSARGS_default    :=
+ACCEPT_PLUSARGS_no_acq     := +acq=0
+ACCEPT_PLUSARGS_no_data    := +data_taps=0
+ACCEPT_PLUSARGS_no_vevl    := +vevl_taps=0
+ACCEPT_PLUSARGS_one_engine := +engines=1
+
+# HARNESS BUILDS
+ACCEPT_DIR    := $(ROOT)/dv/accept
+ACCEPT_CPP    := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ACCEPT_DIR)/*.cpp)
+ACCEPT_MODEL  := $(ROOT)/dv/model/lao_model.cpp $(ROOT)/dv/model/lao_loop_model.cpp \
+                 $(ROOT)/dv/model/lao_float.cpp $(ROOT)/dv/gen/lao_codes.cpp \
+                 $(ROOT)/dv/gen/lao_siggen.cpp
+ACCEPT_CFLAGS := -CFLAGS "-std=c++17 -O2 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
+                 -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ACCEPT_DIR)"
+ACCEPT_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+ACCEPT_DEPS   := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv $(ROOT)/dv/bind/*.sv \
+                   $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/* $(ROOT)/dv/gen/* \
+                   $(ACCEPT_DIR)/*.cpp $(ACCEPT_DIR)/*.h $(ROOT)/sw/lao_regs.h)
+
+accept_tb = $(BUILD)/accept/tb-$(1)/Vlao_top
+
+define accept_harness
+$(call accept_tb,$(1)): $(ACCEPT_DEPS)
+	rm -rf $(BUILD)/accept/tb-$(1)
+	$$(call sim_cpp_build,$(BUILD)/accept/tb-$(1),lao_top,$(ACCEPT_VFLAGS) $(ACCEPT_CFLAGS) \
+	  -F $(RTL_DIR)/builds/$(1).f $(DV_BIND) $(ACCEPT_CPP) $(ACCEPT_MODEL))
+endef
+$(foreach b,$(ACCEPT_BUILDS),$(eval $(call accept_harness,$(b))))
+
+# built once before the registered tests run in parallel
+TEST_PREREQS += $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
+
+# RUNS
+# The registered tests run the shortened scenarios. ACCEPT_LENGTH=full runs the release length,
+# which takes hours and is left to accept-full.
+ACCEPT_LENGTH  ?= short
+ACCEPT_SEED    ?= 1
+ACCEPT_TIMEOUT ?= $(if $(filter full,$(ACCEPT_LENGTH)),172800,$(SIM_TIMEOUT))
+ACCEPT_OUT     := $(if $(filter full,$(ACCEPT_LENGTH)),$(BUILD)/accept-full,$(BUILD))
+
+# accept_run(TEST)
+define accept_run
+	rm -rf $(ACCEPT_OUT)/$(1) && mkdir -p $(ACCEPT_OUT)/$(1)
+	cd $(ACCEPT_OUT)/$(1) && timeout $(ACCEPT_TIMEOUT) $(call accept_tb,$(ACCEPT_BUILD_$(1))) \
+	  +test=$(1) +seed=$(ACCEPT_SEED) +length=$(ACCEPT_LENGTH) +verilator+seed+$(ACCEPT_SEED) \
+	  +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_$(ACCEPT_BUILD_$(1))) 2>&1 | tee run.log
+	grep -q '^PASS $(1) ' $(ACCEPT_OUT)/$(1)/run.log
+endef
+
+define accept_test
+.PHONY: test-$(1)
+test-$(1): $(call accept_tb,$(ACCEPT_BUILD_$(1)))
+	$$(call accept_run,$(1))
+endef
+$(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
+
+# RELEASE LENGTH
+# Every acceptance scenario at full length on the RTL. Not part of TESTS. Every test runs even
+# when an earlier one fails, and the target fails if any did.
+.PHONY: accept-full
+accept-full: $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
+	@failed=""; \
+	for t in $(ACCEPT_TESTS); do \
+	  $(MAKE) --no-print-directory ACCEPT_LENGTH=full test-$$t || failed="$$failed $$t"; \
+	done; \
+	[ -z "$$failed" ] || { echo "accept-full failed:$$failed"; exit 1; }
