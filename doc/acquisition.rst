@@ -175,6 +175,12 @@ and products of the carrier wipeoff in Datapath arithmetic:
 
 Both lie within -32 to 32.
 
+The mixer phase runs on across code epochs. The subcarrier of the signal restarts with every code
+period, because its phase is the code phase within the period times the ratio (Subcarrier phase in
+Datapath arithmetic). A code period holds 1.5 L subcarrier cycles, so with an odd L the sideband
+steps by half a cycle at every epoch, and a coherent sum that spans an epoch partly cancels.
+Software must therefore search only codes of even length. The engine does not check this rule.
+
 Halfband stages
 ~~~~~~~~~~~~~~~
 

@@ -113,7 +113,7 @@ void run_trial(Bench& bench, Trial& trial, unsigned number) {
   bench.wait_for([&] { return bench.samples.sent >= 2000; }, 10000, "samples before the command");
   const uint64_t capture = bench.samples.sent + kCaptureLead;
   const lao::NcoStart truth = generator.nco_start(capture);
-  const double doppler_error = ((number * 37) % 101 - 50) * 1.0;
+  const double doppler_error = static_cast<double>((number * 37) % 101) - 50.0;
   const double rate = truth.code_rate / accept::kTwo32;
   const double window = 256.0 * kBlocks * rate;
   double first = truth.code_chip + truth.code_frac / accept::kTwo32 - kWindowPlacement * window;

@@ -15,7 +15,10 @@ using tb::Expect;
 namespace {
 
 constexpr double kSampleRate = 120e6;
-constexpr uint32_t kSignalCodeLen = 1023;
+// The signal code length must be even. The generator restarts the subcarrier with every code
+// period, so with an odd length the sideband seen by the acquisition mixer steps half a cycle at
+// each epoch.
+constexpr uint32_t kSignalCodeLen = 1022;
 // short data secondary codes give a data symbol every 4 and every 2 epochs
 const uint8_t kSignalSecLen[4] = {4, 100, 2, 100};
 

@@ -6,7 +6,7 @@ COV_DIR         := $(ROOT)/dv/coverage
 COV_BUILD       := $(BUILD)/coverage
 COV_TARGET      ?= 90
 COV_UNIT_TESTS  := acq corr corr-min ctl fifo_flops fifo_ram intake nco rep trk trk-min
-COV_TOP_TESTS   := $(TOP_TESTS)
+COV_TOP_TESTS    = $(TOP_TESTS) $(REVIEW_COV_TESTS)
 COV_EXCLUSIONS  := $(COV_DIR)/exclusions.txt
 COV_PLAN        := $(ROOT)/doc/test_plan.rst
 

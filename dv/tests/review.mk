@@ -8,10 +8,17 @@ TESTS += $(REVIEW_TESTS)
 # harness path is spelled out here so that the fragment can be read before or after that one.
 REVIEW_TB = $(if $(TOP_TB_DIR),$(TOP_TB_DIR),$(BUILD)/top-tb-$(or $(TOP_TB_BUILD),default))/Vlao_top
 
+# review tests whose coverage data joins make coverage
+REVIEW_COV_TESTS := top-review-side-narrow top-review-sync top-review-cancel \
+                    top-review-handoff-release top-review-stale
+
 define review_test
-.PHONY: test-$(1)
+.PHONY: test-$(1) cover-$(1)
 test-$(1): $(REVIEW_TB)
 	$$(call top_run,$(REVIEW_TB),$(BUILD)/$(1),$(1),)
+
+cover-$(1): $$(TOP_COV_DIR)/Vlao_top
+	$$(call top_run,$$(TOP_COV_DIR)/Vlao_top,$(BUILD)/$(1)-cov,$(1),+verilator+coverage+file+coverage.dat)
 endef
 
 $(foreach t,$(REVIEW_TESTS),$(eval $(call review_test,$(t))))
