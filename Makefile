@@ -116,13 +116,14 @@ elab-top: check-units
 # Every registered test runs, TEST_JOBS at a time, each in its own build folder with its output in
 # build/logs/. Shared builds listed in TEST_PREREQS are made first so that parallel tests never
 # build the same binary twice. The target fails afterwards if any test failed.
-TEST_JOBS    ?= 4
+TEST_JOBS    ?= 6
 TEST_PREREQS ?=
+PREREQ_JOBS  ?= 3
 KNOWN_ISSUES := $(ROOT)/dv/known_issues.txt
 
 test:
 	@mkdir -p $(BUILD)/logs
-	@$(if $(strip $(TEST_PREREQS)),$(MAKE) --no-print-directory $(TEST_PREREQS),true)
+	@$(if $(strip $(TEST_PREREQS)),$(MAKE) --no-print-directory -j $(PREREQ_JOBS) $(TEST_PREREQS),true)
 	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1 && echo "PASS {}" || echo "FAIL {}"' \
 	  | tee $(BUILD)/logs/summary.txt

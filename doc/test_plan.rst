@@ -55,8 +55,6 @@ while any of them is not hit. The command x state x parameter-class cross is the
      - a dump with the secondary wipe on
    * - CP_SYNC_UPDATE
      - an update that reports the secondary phase
-   * - CP_LATE_UPDATE
-     - an update that missed its boundary
    * - CP_LOCK, CP_LOSS
      - lock and loss-of-lock reports
    * - CP_SIDE_PEAK
@@ -74,6 +72,10 @@ while any of them is not hit. The command x state x parameter-class cross is the
    * - CP_ACQ_CANCEL
      - an acquisition cancelled
    * - CP_HANDOFF_RELEASE
-     - a release of the channel within 64 cycles of its acquisition handoff
+     - a release of the channel after its acquisition handoff and before the handoff start commits
    * - CP_STREAM_HELD
      - the record stream held off for 256 cycles with a record waiting
+
+A late loop update cannot happen at the top level within the specified limits, because the loop
+processor clears a burst of 24 dumps in less than the shortest dump. The late-update rule is
+therefore shown in the NCO unit test (``test-nco``), which delivers updates after their boundary.

@@ -37,7 +37,7 @@ module lao_plan_cov
   input logic                          axis_tready
 );
 
-  localparam int unsigned RACE_WINDOW = 64;
+  localparam int unsigned RACE_WINDOW = 4095;
   localparam int unsigned STALL_LONG  = 256;
 
   // TICK EVENTS
@@ -90,18 +90,21 @@ module lao_plan_cov
   end
 
   // HANDOFF AGAINST RELEASE
+  // The race is open from the handoff result until its start commits on the channel.
   logic [CHAN_W-1:0] handoff_chan;
-  logic [6:0]        handoff_window;
+  logic [11:0]       handoff_window;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       handoff_window <= '0;
       handoff_chan   <= '0;
     end else if (acq_res_valid && acq_res_ready && acq_res.detected) begin
-      handoff_window <= 7'(RACE_WINDOW);
+      handoff_window <= 12'(RACE_WINDOW);
       handoff_chan   <= acq_res.chan;
+    end else if (commit_valid && commit.chan == handoff_chan) begin
+      handoff_window <= '0;
     end else if (handoff_window != '0) begin
-      handoff_window <= handoff_window - 7'd1;
+      handoff_window <= handoff_window - 12'd1;
     end
   end
 
@@ -130,7 +133,6 @@ module lao_plan_cov
   CP_WIPED_DUMP:
   cover property (@(posedge clk) disable iff (!rst_n) dump_valid && dump_ready && dump.sec_wipe);
   CP_SYNC_UPDATE: cover property (@(posedge clk) disable iff (!rst_n) upd_valid && upd.sync);
-  CP_LATE_UPDATE: cover property (@(posedge clk) disable iff (!rst_n) |late_update);
   CP_LOCK:
   cover property (@(posedge clk) disable iff (!rst_n) rpt_valid && rpt.kind == 3'(RPT_LOCK));
   CP_LOSS:

@@ -889,4 +889,51 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
   tests::drain_commands(bench, 0xEE);
 }
 
+// Retunes with a one-chip slew of each sign on running channels: the chip index steps back by one,
+// or forward by two where the advance also crosses a chip, and every dump stays bit-exact.
+LAO_TEST(review_slew, "top-review-slew") {
+  fresh_start(bench);
+  lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps,
+                   false);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(4) | LAO_INTAKE_HIST_LOG2(12));
+  model.set_intake(0, 4, 12);
+
+  const uint32_t code_len = 130;
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  const std::vector<unsigned> channels = {0, 10, 21};
+  const std::vector<int32_t> slews = {-(1 << 24), 1 << 24, -(1 << 23)};
+  std::vector<lao::ChannelSettings> settings;
+  for (size_t n = 0; n < channels.size(); ++n) {
+    lao::ChannelSettings s = quiet_settings(code_len, 200 + 7 * n, 4300);
+    const lao::ChannelCodes codes = lao::make_channel_codes(0xD0 + n, code_len, sec_len);
+    tests::load_codes(bench, channels[n], codes);
+    model.load_codes(static_cast<int>(channels[n]), codes.primary, codes.secondary);
+    tests::write_settings(bench, channels[n], s);
+    bench.write_ok(LAO_CH_BASE(channels[n]) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
+    bench.command(channels[n], LAO_OP_TRACK_JOINT, static_cast<uint8_t>(0x70 + n), Expect::superseded());
+    model.start(static_cast<int>(channels[n]), s);
+    settings.push_back(s);
+  }
+  attach(bench, model, nullptr);
+
+  // the retunes are armed mid-dump, far from any boundary
+  run_samples(bench, 10000);
+  for (size_t n = 0; n < channels.size(); ++n) {
+    lao::ChannelSettings retune = settings[n];
+    retune.slew = slews[n];
+    bench.write_ok(LAO_CH_BASE(channels[n]) + LAO_CH_ST_SLEW, static_cast<uint32_t>(slews[n]) & 0x03FFFFFFu);
+    bench.command(channels[n], LAO_OP_RETUNE, static_cast<uint8_t>(0x78 + n), Expect::done());
+    wait_taken(bench, channels[n]);
+    model.retune(static_cast<int>(channels[n]), retune, model.samples_issued() - 1);
+  }
+  run_samples(bench, 30000);
+  detach(bench);
+  bench.run(3000);
+
+  const auto dumps = model.take_dumps();
+  for (unsigned chan : channels) tests::compare_dumps(bench, chan, dumps_of(dumps, chan));
+  clear_records(bench);
+  tests::drain_commands(bench, 0xEF);
+}
+
 }  // namespace

@@ -1,7 +1,7 @@
 REVIEW_TESTS := top-review-side-narrow top-review-align top-review-sync top-review-stale \
                 top-review-sync-range top-review-cycles top-review-meas-pair top-review-mode-doppler \
                 top-review-drift top-review-rates top-review-handoff-release top-review-acq-cancel \
-                top-review-cancel
+                top-review-cancel top-review-slew
 TESTS += $(REVIEW_TESTS)
 
 # These tests are built into the top harness of dv/tests/test.mk and run like its tests. The
@@ -10,7 +10,7 @@ REVIEW_TB = $(if $(TOP_TB_DIR),$(TOP_TB_DIR),$(BUILD)/top-tb-$(or $(TOP_TB_BUILD
 
 # review tests whose coverage data joins make coverage
 REVIEW_COV_TESTS := top-review-side-narrow top-review-sync top-review-cancel \
-                    top-review-handoff-release top-review-stale
+                    top-review-handoff-release top-review-stale top-review-slew
 
 define review_test
 .PHONY: test-$(1) cover-$(1)
