@@ -426,3 +426,346 @@ from diagnostic variants of ``test-accept-acq`` that are not kept in the tree, r
 
 The engine passes its own unit test, so the fault is likely in what reaches it at the top: the
 request fields from control, the samples or the code reads.
+
+Mutants
+-------
+
+We measure how well the unit tests see faults by planting one-line faults in copies of the RTL. The
+table ``dv/mutants/mutants.tsv`` holds 30 of them, 15 in control logic, each with the make target
+that settles it. ``make mutants`` runs every row and fails unless every row is settled.
+
+.. list-table:: Columns of the table
+   :header-rows: 1
+   :widths: 20 80
+
+   * - column
+     - content
+   * - ``id``
+     - unit name and number, for example ``ctl-003``
+   * - ``unit``, ``file``, ``line``
+     - where the fault sits, with the file relative to ``rtl/``
+   * - ``kind``
+     - ``control`` or ``datapath``
+   * - ``old``, ``new``
+     - the line before and after the fault
+   * - ``target``
+     - the make target run against the mutated copy
+   * - ``disposition``
+     - ``kill`` (the target must fail), ``equivalent`` (the target is a proof that must pass) or
+       ``waived`` (the row may survive)
+   * - ``reason``
+     - why an equivalent or waived row needs no test
+
+Drawing
+~~~~~~~
+
+``dv/mutants/draw.py`` lists the statement lines of a unit's files in the order of its file list,
+leaving out comments, declarations, block keywords, port lists and instances. It shuffles them with
+``shuf`` and the committed random source ``dv/mutants/random_source.bin``, so the draw is the same
+on every machine, and takes lines in that order. Each line gets the first operator of a fixed list
+that changes it:
+
+* ``==`` and ``!=`` swapped
+* a comparison moved by one (``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``)
+* ``+`` and ``-`` swapped
+* ``&&`` and ``||``, or ``&`` and ``|``, swapped
+* the condition of an ``if`` or a ``?:`` inverted
+* a constant flipped (``1'b0`` and ``1'b1``, ``'0`` and ``'1``, or the low bit of a decimal
+  literal)
+* a register assignment of a constant dropped
+* the arms of a ``?:`` swapped
+
+A line counts as control when it names a condition or a handshake (``if``, ``case``, ``valid``,
+``ready``, ``rst_n``, ``count``, ``clear`` and similar words). ``--control N`` takes exactly N
+control rows from the shuffled order. Rows are only ever appended, and a row leaves the table only
+when its mutant does not build or its line is gone.
+
+The intake unit's three rows were drawn first. The other 27 rows, 12 of them control, were shared
+among the six remaining units in proportion to their lines of logic (lines that are neither blank
+nor comments), by largest remainder.
+
+.. list-table:: Shares
+   :header-rows: 1
+
+   * - unit
+     - lines of logic
+     - rows
+     - control rows
+   * - intake
+     - 304
+     - 3
+     - 3
+   * - nco
+     - 843
+     - 3
+     - 1
+   * - rep
+     - 911
+     - 3
+     - 1
+   * - corr
+     - 392
+     - 1
+     - 0
+   * - trk
+     - 1577
+     - 6
+     - 3
+   * - acq
+     - 1748
+     - 6
+     - 3
+   * - ctl
+     - 2343
+     - 8
+     - 4
+
+Running
+~~~~~~~
+
+``dv/mutants/run.py`` copies ``rtl/`` to ``build/mutants/<id>/rtl`` for each row, applies the fault
+to the copy and checks that the copy still builds (``make mutant-build``, a Verilator lint of the
+unit). It then runs the row's target with ``RTL_DIR`` pointing at the copy. At most three rows run
+at once, and the outcomes are written to ``build/mutants/results.tsv``.
+
+* A row whose copy does not build is reported as not built, and one whose line no longer reads as
+  ``old`` is stale. Neither is accepted, because such a row must leave the table.
+* A simulation stopped by the wall-clock limit (``SIM_TIMEOUT``, 900 s for mutants) is a time-out
+  and is not accepted. A testbench that stops on its own cycle watchdog has failed, which is a kill.
+* A ``kill`` row is accepted when its target fails, an ``equivalent`` row when its proof passes, and
+  a ``waived`` row whatever the outcome. At most two rows may be waived, and ``run.py`` refuses a
+  table with more.
+
+The targets of the table are of three kinds:
+
+* ``test-<unit>-mut`` runs the unit test on one simulator seed from a random start state, without
+  the Verilator coverage build.
+* ``test-ctl-extra-mut`` and ``test-acq-extra-mut`` run one seed of the directed tests below. Their
+  full forms, ``test-ctl-extra`` and ``test-acq-extra``, are registered tests with two simulator
+  seeds and a Verilator run.
+* ``eqy-<id>`` proves one module of the copy equal to the same module of ``rtl/`` with eqy, which
+  pairs registers by name. It refuses to run on a tree that holds no mutation. slang reports a
+  constant index past the end of an array as an error, so the proof reads the sources with
+  ``-Wno-index-oob``.
+
+Directed tests
+~~~~~~~~~~~~~~
+
+Both testbenches reuse the harness of the unit test (bus drivers, behavioural neighbours and the
+reference model) and add their own sequence.
+
+``dv/unit/ctl/tb_ctl_extra.sv`` runs three checks. The receiver time starts 512 samples before a
+carry into its upper word.
+
+* Time capture. ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the ``TIME_LO``
+  read, also across the carry into the upper word, and ``TIME_HI`` must not move between ``TIME_LO``
+  reads.
+* Event drops. A channel is brought to TRACKING and sent a lock, six secondary syncs and a loss of
+  lock. Every event must appear once, either as an event record on the stream or in ``DROP_EVENT``.
+* Cancel meets commit. The behavioural NCO answers a cancel of an armed item as committed in the
+  cycle of the commit notice. A retune caught this way must complete as done and a start as
+  superseded.
+
+``dv/unit/acq/tb_acq_extra.sv`` makes a bin correction wrap backwards across the start of the code,
+where the secondary index must step down. The request runs at exactly 4 samples per chip, so every
+phase falls on a quarter chip. A probe search measures the span from capture 0 to capture 1. The
+second search trims that span to a whole number of chips with idle slot cycles after capture 0 and
+picks the start chip that puts capture 1 on chip 0, fraction 0. The two bins below the aided rate
+then start their passes at chip L - 1. The secondary code has one set chip in four, so a step in the
+wrong direction always changes the relative sign of neighbouring code periods. The test fails when
+the span or the phase at capture 1 is not the one planned, and the result must match the model bit
+for bit.
+
+Survivors
+~~~~~~~~~
+
+The two waivers are ``intake-002`` and ``intake-003``. Each sets a tload mark at reset that is only
+read together with a valid bit that resets to 0, so the mark never reaches a port. eqy compares the
+next-state functions of paired registers, and these differ under reset, so it can not prove a change
+of a reset value. No eqy run was made for these rows.
+
+Three rows survive without a test, a proof or a waiver, so ``make mutants`` fails on them. Two of
+them are equivalent from reset:
+
+* ``trk-001`` truncates a CORDIC magnitude to 43 bits. The magnitude of a 40-bit tap sum stays below
+  2^41, so the top bit is never set.
+* ``acq-001`` sets the second peak to all ones where no kept cell lies outside the peak's zone. A
+  search updates at least 256 cells and the zone holds at most 15, so the 16 kept cells always
+  contain one outside it when the decision is taken.
+
+Both arguments rest on the values a register can reach from reset, which eqy does not track, so
+neither row can be settled by eqy or by a test at the unit's ports. They need a sequential
+equivalence check from reset. No eqy run was made for them either.
+
+``rep-002`` adds one pass to a loop that then writes past the end of the window arrays, which has no
+effect, and eqy proves ``lao_rep_engine`` register by register in about two minutes. ``ctl-001``
+makes the same kind of change in ``lao_ctl_eval`` (one generate pass past the end of ``cmd_ready``
+and ``fail_ready``), but its proof has not finished. Split into its 6,219 partitions, eqy proved
+3,022 with no difference in 20 minutes before it was stopped, and some single partitions took more
+than five minutes under SAT. Merged into one partition, the model needed about 10 GB and abc pdr had
+not finished after five minutes. The row therefore keeps its unit test as target and is open.
+
+Results
+~~~~~~~
+
+The last run of every row gave 24 kills, 1 equivalence proof, 2 waived survivors and 3 open
+survivors.
+
+.. list-table:: Outcome of every row
+   :header-rows: 1
+
+   * - row
+     - kind
+     - line
+     - target
+     - outcome
+   * - ``intake-001``
+     - control
+     - ``intake/lao_intake.sv:61``
+     - ``test-intake``
+     - killed
+   * - ``intake-002``
+     - control
+     - ``intake/lao_intake.sv:127``
+     - ``test-intake``
+     - survived, waived
+   * - ``intake-003``
+     - control
+     - ``intake/lao_intake.sv:64``
+     - ``test-intake``
+     - survived, waived
+   * - ``nco-001``
+     - control
+     - ``nco/lao_nco.sv:32``
+     - ``test-nco-mut``
+     - killed
+   * - ``nco-002``
+     - datapath
+     - ``nco/lao_nco_lane.sv:272``
+     - ``test-nco-mut``
+     - killed
+   * - ``nco-003``
+     - datapath
+     - ``nco/lao_nco_lane.sv:301``
+     - ``test-nco-mut``
+     - killed
+   * - ``rep-001``
+     - datapath
+     - ``rep/lao_rep_engine.sv:256``
+     - ``test-rep-mut``
+     - killed
+   * - ``rep-002``
+     - datapath
+     - ``rep/lao_rep_engine.sv:447``
+     - ``eqy-rep-002``
+     - equivalent
+   * - ``rep-003``
+     - control
+     - ``rep/lao_rep_engine.sv:366``
+     - ``test-rep-mut``
+     - killed
+   * - ``corr-001``
+     - datapath
+     - ``corr/lao_corr_engine.sv:74``
+     - ``test-corr-mut``
+     - killed
+   * - ``trk-001``
+     - datapath
+     - ``trk/lao_trk_core.sv:471``
+     - ``test-trk-mut``
+     - survived
+   * - ``trk-002``
+     - datapath
+     - ``trk/lao_trk_ops.sv:172``
+     - ``test-trk-mut``
+     - killed
+   * - ``trk-003``
+     - control
+     - ``trk/lao_trk_core.sv:347``
+     - ``test-trk-mut``
+     - killed
+   * - ``trk-004``
+     - datapath
+     - ``trk/lao_trk_core.sv:507``
+     - ``test-trk-mut``
+     - killed
+   * - ``trk-005``
+     - control
+     - ``trk/lao_trk_core.sv:734``
+     - ``test-trk-mut``
+     - killed
+   * - ``trk-006``
+     - control
+     - ``trk/lao_trk_core.sv:580``
+     - ``test-trk-mut``
+     - killed
+   * - ``acq-001``
+     - datapath
+     - ``acq/lao_acq_top16.sv:94``
+     - ``test-acq-mut``
+     - survived
+   * - ``acq-002``
+     - datapath
+     - ``acq/lao_acq_search.sv:510``
+     - ``test-acq-mut``
+     - killed
+   * - ``acq-003``
+     - datapath
+     - ``acq/lao_acq_search.sv:90``
+     - ``test-acq-mut``
+     - killed
+   * - ``acq-004``
+     - control
+     - ``acq/lao_acq_search.sv:697``
+     - ``test-acq-extra-mut``
+     - killed
+   * - ``acq-005``
+     - control
+     - ``acq/lao_acq.sv:96``
+     - ``test-acq-mut``
+     - killed
+   * - ``acq-006``
+     - control
+     - ``acq/lao_acq_search.sv:703``
+     - ``test-acq-mut``
+     - killed
+   * - ``ctl-001``
+     - control
+     - ``ctl/lao_ctl_eval.sv:188``
+     - ``test-ctl-mut``
+     - survived
+   * - ``ctl-002``
+     - datapath
+     - ``ctl/lao_ctl_regs.sv:376``
+     - ``test-ctl-extra-mut``
+     - killed
+   * - ``ctl-003``
+     - control
+     - ``ctl/lao_ctl_rec.sv:425``
+     - ``test-ctl-extra-mut``
+     - killed
+   * - ``ctl-004``
+     - control
+     - ``ctl/lao_ctl_eval.sv:403``
+     - ``test-ctl-mut``
+     - killed
+   * - ``ctl-005``
+     - control
+     - ``ctl/lao_ctl_eval.sv:680``
+     - ``test-ctl-extra-mut``
+     - killed
+   * - ``ctl-006``
+     - datapath
+     - ``ctl/lao_ctl_regs.sv:295``
+     - ``test-ctl-mut``
+     - killed
+   * - ``ctl-007``
+     - datapath
+     - ``ctl/lao_ctl_regs.sv:264``
+     - ``test-ctl-mut``
+     - killed
+   * - ``ctl-008``
+     - datapath
+     - ``ctl/lao_ctl_regs.sv:453``
+     - ``test-ctl-mut``
+     - killed

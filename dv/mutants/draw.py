@@ -13,10 +13,11 @@ TABLE = HERE / "mutants.tsv"
 RANDOM_SOURCE = HERE / "random_source.bin"
 
 HEADER_NOTE = (
-    "# Deliberate test bugs. Each row is applied by run.py to a copy of rtl/ under "
-    "build/mutants/<id>/, never to rtl/ itself, and the row's test must fail on it.\n"
+    "# Deliberate test bugs. run.py applies each row to a copy of rtl/ under build/mutants/<id>/, "
+    "never to rtl/ itself. The target of a kill row must fail on the copy, the target of an "
+    "equivalent row is a proof that must pass, and a waived row may survive.\n"
 )
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "target"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "target", "disposition", "reason"]
 
 SKIP = re.compile(
     r"^\s*(//|$|`|module\b|endmodule\b|import\b|input\b|output\b|inout\b|logic\b|wire\b|bit\b|"
@@ -164,7 +165,8 @@ def main():
         elif kind == "datapath" and args.min_control - controls >= left:
             continue
         chosen.append({"unit": args.unit, "file": relative, "line": number, "kind": kind,
-                       "old": text, "new": new, "target": args.target})
+                       "old": text, "new": new, "target": args.target, "disposition": "kill",
+                       "reason": ""})
         if len(chosen) == args.count:
             break
 

@@ -1,0 +1,99 @@
+# MUTANT TARGETS
+# One simulator seed of each unit test from a random start state, without the coverage build. The
+# rows of mutants.tsv name these targets, and run.py runs them on a mutated copy of rtl/.
+MUTANT_UNITS := nco rep corr trk acq ctl
+
+.PHONY: $(foreach u,$(MUTANT_UNITS),test-$(u)-mut)
+
+# mutant_run(NAME,SOURCES,TOP,DUT_MODULE,PASS_PATTERN)
+define mutant_run
+	rm -rf $(BUILD)/$(1)
+	$(call sim_sv_rand,$(BUILD)/$(1),$(2),$(3),1,$(4))
+	grep -q '$(5)' $(BUILD)/$(1)/sim_1.log
+endef
+
+test-nco-mut:
+	$(call mutant_run,nco-mut,$(NCO_SOURCES),tb_nco,lao_nco,^PASS)
+
+test-rep-mut:
+	$(call mutant_run,rep-mut,$(REP_SOURCES),tb,lao_rep,^test-rep passed$$)
+
+test-corr-mut:
+	$(call mutant_run,corr-mut,$(CORR_SOURCES),tb,lao_corr,^PASS)
+
+test-trk-mut:
+	$(call mutant_run,trk-mut,$(TRK_SOURCES),tb_trk,lao_trk,^PASS)
+
+test-acq-mut:
+	$(call mutant_run,acq-mut,$(ACQ_SOURCES),tb_acq,lao_acq,^PASS)
+
+test-ctl-mut:
+	$(call mutant_run,ctl-mut,$(CTL_SOURCES),tb,lao_ctl,^PASS)
+
+# DIRECTED TESTS FOR SURVIVORS
+TESTS += ctl-extra acq-extra
+
+CTL_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
+                     $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
+                     $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl_extra.sv
+
+.PHONY: test-ctl-extra test-ctl-extra-mut
+test-ctl-extra:
+	rm -rf $(BUILD)/ctl-extra
+	$(call sim_sv_rand,$(BUILD)/ctl-extra,$(CTL_EXTRA_SOURCES),tb_ctl_extra,1,lao_ctl)
+	$(call sim_sv_rand,$(BUILD)/ctl-extra,$(CTL_EXTRA_SOURCES),tb_ctl_extra,2,lao_ctl)
+	$(call vl_cpp_build,$(BUILD)/ctl-extra/vl,tb_ctl_extra,--main --timing $(CTL_EXTRA_SOURCES))
+	cd $(BUILD)/ctl-extra/vl && timeout $(SIM_TIMEOUT) ./Vtb_ctl_extra +seed=3 +verilator+seed+3 \
+	  +verilator+rand+reset+2 2>&1 | tee run.log
+	grep -q '^PASS' $(BUILD)/ctl-extra/sim_1.log
+	grep -q '^PASS' $(BUILD)/ctl-extra/sim_2.log
+	grep -q '^PASS' $(BUILD)/ctl-extra/vl/run.log
+
+test-ctl-extra-mut:
+	$(call mutant_run,ctl-extra-mut,$(CTL_EXTRA_SOURCES),tb_ctl_extra,lao_ctl,^PASS)
+
+ACQ_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
+                     $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
+                     $(ROOT)/dv/unit/acq/tb_acq_extra.sv
+
+.PHONY: test-acq-extra test-acq-extra-mut
+test-acq-extra:
+	rm -rf $(BUILD)/acq-extra
+	$(call sim_sv_rand,$(BUILD)/acq-extra,$(ACQ_EXTRA_SOURCES),tb_acq_extra,1,lao_acq)
+	$(call sim_sv_rand,$(BUILD)/acq-extra,$(ACQ_EXTRA_SOURCES),tb_acq_extra,2,lao_acq)
+	$(call vl_cpp_build,$(BUILD)/acq-extra/vl,tb_acq_extra,--main --timing --x-assign unique \
+	  --x-initial unique $(ACQ_EXTRA_SOURCES))
+	cd $(BUILD)/acq-extra/vl && timeout $(SIM_TIMEOUT) ./Vtb_acq_extra +seed=3 +verilator+seed+3 \
+	  +verilator+rand+reset+2 2>&1 | tee run.log
+	grep -q '^PASS' $(BUILD)/acq-extra/sim_1.log
+	grep -q '^PASS' $(BUILD)/acq-extra/sim_2.log
+	grep -q '^PASS' $(BUILD)/acq-extra/vl/run.log
+
+test-acq-extra-mut:
+	$(call mutant_run,acq-extra-mut,$(ACQ_EXTRA_SOURCES),tb_acq_extra,lao_acq,^PASS)
+
+# EQUIVALENCE PROOFS
+# eqy proves one module of the mutated copy equal to the same module of rtl/, with registers paired
+# by name. A proof target only means something on a mutated copy, so it refuses to run on rtl/
+# itself.
+EQY_JOBS ?= 1
+
+eqy_read = read_slang --allow-toplevel-iface-ports -Wno-index-oob $(wildcard $(1)/macros/*.sv) \
+  -F $(1)/common/common.f -F $(1)/$(2)/$(2).f --top $(3)
+
+# eqy_run(NAME,TOP,UNIT)
+define eqy_run
+	@if diff -rq $(ROOT)/rtl $(RTL_DIR) > /dev/null; then \
+	  echo "$(1): RTL_DIR holds no mutation, run it through dv/mutants/run.py" >&2; exit 1; fi
+	rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
+	printf '%s\n' '[gold]' '$(call eqy_read,$(ROOT)/rtl,$(3),$(2))' 'prep -top $(2)' '' \
+	  '[gate]' '$(call eqy_read,$(RTL_DIR),$(3),$(2))' 'prep -top $(2)' '' \
+	  '[strategy sat]' 'use sat' 'depth 5' > $(BUILD)/$(1)/$(1).eqy
+	cd $(BUILD)/$(1) && eqy -j $(EQY_JOBS) -f $(1).eqy -d work > eqy.log 2>&1 || \
+	  { tail -20 eqy.log; exit 1; }
+	grep -q 'Successfully proved designs equivalent' $(BUILD)/$(1)/eqy.log
+endef
+
+.PHONY: eqy-rep-002
+eqy-rep-002:
+	$(call eqy_run,eqy-rep-002,lao_rep_engine,rep)
