@@ -8,6 +8,7 @@ BUILD_ROOT ?= $(ROOT)/build
 BUILD      := $(BUILD_ROOT)
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/syn/syn.mk
 
 # UNITS
 # Units linted and elaborated on their own. The whole design is checked only once every unit of

@@ -898,13 +898,17 @@ LAO_TEST(review_slew, "top-review-slew") {
   bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(4) | LAO_INTAKE_HIST_LOG2(12));
   model.set_intake(0, 4, 12);
 
-  const uint32_t code_len = 130;
+  // The last channel runs at 0.99 chip per sample, so its forward slew lands on a sample whose
+  // advance also crosses a chip.
   const uint8_t sec_len[4] = {20, 100, 4, 100};
-  const std::vector<unsigned> channels = {0, 10, 21};
-  const std::vector<int32_t> slews = {-(1 << 24), 1 << 24, -(1 << 23)};
+  const std::vector<unsigned> channels = {0, 10, 21, 22};
+  const std::vector<uint32_t> code_lens = {130, 130, 130, 4100};
+  const std::vector<unsigned> epoch_samples = {4300, 4300, 4300, 4142};
+  const std::vector<int32_t> slews = {-(1 << 24), 1 << 24, -(1 << 23), 1 << 24};
   std::vector<lao::ChannelSettings> settings;
   for (size_t n = 0; n < channels.size(); ++n) {
-    lao::ChannelSettings s = quiet_settings(code_len, 200 + 7 * n, 4300);
+    const uint32_t code_len = code_lens[n];
+    lao::ChannelSettings s = quiet_settings(code_len, 200 + 7 * n, epoch_samples[n]);
     const lao::ChannelCodes codes = lao::make_channel_codes(0xD0 + n, code_len, sec_len);
     tests::load_codes(bench, channels[n], codes);
     model.load_codes(static_cast<int>(channels[n]), codes.primary, codes.secondary);

@@ -1,0 +1,37 @@
+# DESIGN
+# PNR_TOP and PNR_NAME are set by syn.mk for the block being laid out.
+export PLATFORM       = asap7
+export DESIGN_NAME    = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_NAME)
+export VERILOG_FILES  =
+export SDC_FILE       = $(PNR_SYN_DIR)/lao_top.sdc
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     ?= 0.55
+
+# Hold repair aims 10 ps past zero. On the reduced build a few endpoints lost up to 2 ps at the fast
+# corner between the repair estimate and the extracted parasitics.
+export HOLD_SLACK_MARGIN ?= 10
+
+# RESET TIMING
+# The SDC leaves rst_n untimed until the reset net has been buffered. This hook times it again from
+# clock tree synthesis on, so repair and every later report see the reset paths.
+export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timed.tcl
+
+# SIGNOFF
+export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/signoff.tcl

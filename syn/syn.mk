@@ -1,0 +1,114 @@
+# SYNTHESIS, LAYOUT AND EQUIVALENCE
+# Included by the top Makefile. Nothing here runs in the per-landing CI.
+include $(ROOT)/tools/flow.mk
+
+SYN_ROOT  := $(ROOT)/syn
+SYN_BUILD := $(BUILD)/syn
+PNR_BUILD := $(BUILD)/pnr
+SYN_SDC   := $(SYN_ROOT)/lao_top.sdc
+
+# LIBRARIES
+# Slow corner, regular threshold. The macro library comes last because the first file sets the units.
+ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
+SYN_CELL_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACRO_LIBS := $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib
+SYN_LIBS       := $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Functional models of the cells and the macro for gate-level simulation
+GATE_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/fakeram7_256x256.v
+
+SYN_UNITS ?= intake nco rep corr trk acq ctl
+
+# BLOCKS
+# A block is a unit on its own (top lao_UNIT) or one of the builds below (top lao_top). The reduced
+# build is the whole design at one engine without acquisition, small enough for layout. Its BUILD
+# register reads one engine, all taps, three channels and version 0x0100.
+BLOCK_LISTS_reduced  := $(RTL_DIR)/builds/one_engine.f
+BLOCK_PARAMS_reduced := ACQ_EN=0
+BLOCK_BUILD_reduced  := 01000361
+BLOCK_LISTS_default  := $(RTL_DIR)/builds/default.f
+
+block_top    = $(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
+block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
+block_params = $(BLOCK_PARAMS_$(1))
+
+.PHONY: synth synth-units pnr eqcheck gate-sim gate-sim-intake gate-sim-reduced
+
+# SYNTHESIS
+synth: synth-default
+
+synth-%:
+	@$(foreach list,$(call block_lists,$*),[ -f $(list) ] || { echo "$(list) is missing"; exit 1; };)
+	@echo "synthesis of $* ($(call block_top,$*))"
+	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_SDC))
+	@$(call syn_figures,$(SYN_BUILD)/$*) | tee $(SYN_BUILD)/$*/figures.txt
+	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
+
+# Each unit is built on its own with the top-level constraints, and its figures are collected in
+# summary.txt.
+synth-units: $(addprefix synth-,$(SYN_UNITS))
+	@{ printf '%-8s %s\n' unit figures; \
+	   for unit in $(SYN_UNITS); do printf '%-8s %s\n' $$unit "$$(cat $(SYN_BUILD)/$$unit/figures.txt)"; done; \
+	 } | tee $(SYN_BUILD)/summary.txt
+
+# LAYOUT
+# PNR_BLOCKS are laid out one at a time from their synthesized netlists, to the final report at both
+# corners. pnr_check(SIGNOFF_FILE) prints the figures of signoff.tcl and fails on a negative slack at
+# either corner, an unrouted net or a violation left by the router. A missing figure fails too.
+PNR_BLOCKS ?= intake reduced
+
+pnr_check = (cat $(1) && awk '{ seen[$$1] = 1 } \
+    /_slack_/ && $$2 < 0 { bad = bad " " $$1 } \
+    /^(unrouted_nets|route_drc) / && $$2 != "0" { bad = bad " " $$1 } \
+    END { n = split("setup_slack_WC hold_slack_WC setup_slack_BC hold_slack_BC unrouted_nets route_drc", need, " "); \
+          for (i = 1; i <= n; i++) if (!(need[i] in seen)) bad = bad " missing:" need[i]; \
+          if (bad != "") { print "layout fails:" bad > "/dev/stderr"; exit 1 } }' $(1))
+
+pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
+pnr_reports = $(PNR_BUILD)/$(1)/reports/asap7/$(1)/base
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+
+pnr-%: synth-%
+	@echo "layout of $*"
+	@rm -rf $(PNR_BUILD)/$*
+	@$(call pnr_run,$(PNR_BUILD)/$*,$(SYN_ROOT)/config.mk,$(SYN_BUILD)/$*/netlist.v,finish,\
+	  PNR_TOP=$(call block_top,$*) PNR_NAME=$* PNR_SYN_DIR=$(SYN_ROOT))
+	@$(call pnr_check,$(call pnr_reports,$*)/signoff.txt)
+
+# EQUIVALENCE
+# The synthesized netlist is proved against the RTL with the stages of its run as hints, and the
+# routed netlist against the RTL without them. Neither target builds what it checks.
+eqcheck: $(addprefix eqcheck-synth-,$(PNR_BLOCKS)) $(addprefix eqcheck-pnr-,$(PNR_BLOCKS))
+
+eqcheck-synth-%:
+	@echo "equivalence of the synthesized $* netlist"
+	@$(call eq_job,$(SYN_BUILD)/$*/eq,$(call block_top,$*),$(SYN_BUILD)/$*/reference.v,$(SYN_BUILD)/$*/netlist.v,$(SYN_LIBS),$(SYN_BUILD)/$*/stages)
+	@$(call eq_run,$(SYN_BUILD)/$*/eq)
+
+eqcheck-pnr-%:
+	@echo "equivalence of the routed $* netlist"
+	@$(call eq_job,$(PNR_BUILD)/$*/eq,$(call block_top,$*),$(SYN_BUILD)/$*/reference.v,$(call pnr_results,$*)/6_final.v,$(SYN_LIBS),)
+	@$(call eq_run,$(PNR_BUILD)/$*/eq)
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlists of the laid-out blocks start from unknown values. The intake netlist runs
+# beside its RTL under a renamed top; the top-level netlist is checked against the register map.
+gate-sim: gate-sim-intake gate-sim-reduced
+
+gate-sim-intake:
+	@mkdir -p $(SYN_BUILD)/gate-intake
+	@sed 's/^module lao_intake(/module lao_intake_gates(/' $(SYN_BUILD)/intake/netlist.v \
+	  > $(SYN_BUILD)/gate-intake/lao_intake_gates.v
+	@$(call sim_gates,$(SYN_BUILD)/gate-intake,-F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/intake/intake.f \
+	  $(SYN_BUILD)/gate-intake/lao_intake_gates.v $(GATE_MODELS) $(ROOT)/dv/gate/tb_gate_intake.sv,tb_gate_intake,1)
+	@grep -q '^PASS' $(SYN_BUILD)/gate-intake/sim_1.log
+
+gate-sim-reduced:
+	@$(call sim_gates,$(SYN_BUILD)/gate-reduced,$(SYN_BUILD)/reduced/netlist.v $(GATE_MODELS) \
+	  $(ROOT)/dv/gate/tb_gate_top.sv +build=$(BLOCK_BUILD_reduced),tb_gate_top,1)
+	@grep -q '^PASS' $(SYN_BUILD)/gate-reduced/sim_1.log
