@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and who worked concrete
 cases through it. Each row below is a fault they could show, with its fix in the design and the test
-or run that covers it. The covering column names make targets. Where it says "planned", the test does
-not exist yet and the row is also listed under Known issues in the README.
+or run that covers it. The covering column names make targets, all of which run in CI except
+``accept-full``.
 
 First review
 ------------

@@ -251,6 +251,7 @@ def main():
                 if line.startswith("coverage:") and "\t" in line:
                     key, reason = line.rstrip("\n").split("\t", 1)
                     known[key[len("coverage:"):]] = reason
+    problems_all = list(problems)
     for problem in [p for p in problems if p in known]:
         print("known issue, %s: %s" % (problem, known[problem]))
     problems = [p for p in problems if p not in known]
@@ -260,7 +261,8 @@ def main():
         for problem in problems:
             print("  " + problem)
         return 1
-    print("\ncoverage target met")
+    known_hits = [p for p in problems_all if p in known]
+    print("\ncoverage target met" + (" apart from the known issues above" if known_hits else ""))
     return 0
 
 
