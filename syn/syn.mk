@@ -36,7 +36,7 @@ block_top    = $(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
 block_params = $(BLOCK_PARAMS_$(1))
 
-.PHONY: synth synth-units pnr eqcheck gate-sim gate-sim-intake gate-sim-reduced
+.PHONY: synth synth-units pnr equiv gate-sim gate-sim-intake gate-sim-reduced
 
 # SYNTHESIS
 synth: synth-default
@@ -83,14 +83,14 @@ pnr-%: synth-%
 # EQUIVALENCE
 # The synthesized netlist is proved against the RTL with the stages of its run as hints, and the
 # routed netlist against the RTL without them. Neither target builds what it checks.
-eqcheck: $(addprefix eqcheck-synth-,$(PNR_BLOCKS)) $(addprefix eqcheck-pnr-,$(PNR_BLOCKS))
+equiv: $(addprefix equiv-synth-,$(PNR_BLOCKS)) $(addprefix equiv-pnr-,$(PNR_BLOCKS))
 
-eqcheck-synth-%:
+equiv-synth-%:
 	@echo "equivalence of the synthesized $* netlist"
 	@$(call eq_job,$(SYN_BUILD)/$*/eq,$(call block_top,$*),$(SYN_BUILD)/$*/reference.v,$(SYN_BUILD)/$*/netlist.v,$(SYN_LIBS),$(SYN_BUILD)/$*/stages)
 	@$(call eq_run,$(SYN_BUILD)/$*/eq)
 
-eqcheck-pnr-%:
+equiv-pnr-%:
 	@echo "equivalence of the routed $* netlist"
 	@$(call eq_job,$(PNR_BUILD)/$*/eq,$(call block_top,$*),$(SYN_BUILD)/$*/reference.v,$(call pnr_results,$*)/6_final.v,$(SYN_LIBS),)
 	@$(call eq_run,$(PNR_BUILD)/$*/eq)

@@ -98,7 +98,7 @@ says what was run at which length.
 | aided acquisition | shortened run: 1 of 1 detected with the handoff 0.08 chip from the true phase, 0 of 1 false detections | `make test-accept-acq` |
 | joint tracking jitter, fixed-point model against the floating-point model on the same samples | 45 dB-Hz: +0.32 dB (8 seeds, 300 measurements from lock). 35 dB-Hz: no lock report, so the measurement cannot start (see Known issues); measured from dump 100 instead, +0.12 dB | `make model-jitter` |
 | synthesis, full default design, ASAP7 slow corner | 1,519,958 cells, 386,463 registers; worst slack -247 ps with ideal clocks and unbuffered wires, +6 ps by the synthesis tool's own layout estimate | `make synth` |
-| layout, intake unit | setup +638.6 ps and hold +24.1 ps (slow), setup +1323.6 ps and hold +7.9 ps (fast), routed, no DRC, netlists proved equal to the RTL | `make pnr-intake`, `make eqcheck-pnr-intake` |
+| layout, intake unit | setup +638.6 ps and hold +24.1 ps (slow), setup +1323.6 ps and hold +7.9 ps (fast), routed, no DRC, netlists proved equal to the RTL | `make pnr-intake`, `make equiv-pnr-intake` |
 | layout, one engine without acquisition (412,559 cells) | routed with no DRC, hold met at both corners, setup -112.7 ps at the slow corner on port-to-port paths (see Known issues) | `make pnr-reduced` |
 
 The RTL is 10,600 lines in 57 files. Synthesis, layout, equivalence and gate-level runs are outside
@@ -119,7 +119,7 @@ The checks below fail or were not run. Failing checks that still run in CI are a
   after layout in the one-engine build. The full default design and the acquisition engine were
   never laid out.
 - Equivalence of the one-engine build, synthesized and routed, ended without a verdict after 2,350 s
-  each (`make eqcheck`). Only the intake unit is proved equal to its RTL.
+  each (`make equiv`). Only the intake unit is proved equal to its RTL.
 - The 1R1W RAM wrapper has no macro mapping, so the output FIFO, the command queues and the loop
   queue and state are synthesized as flops. `rst_n` reaches about 114,000 flops unbuffered from the
   port.
