@@ -91,7 +91,7 @@ module tb_ctl_extra;
       add_reg(b + R_LOOP0 + 8, ACC_RW, 1298, '1);
       add_reg(b + R_LOOP0 + 12, ACC_RW, (80 << 24) | (5 << 16) | 36003, 32'hFF0F_FFFF);
       add_reg(b + R_LOOP0 + 16, ACC_RW, (2048 << 16) | 5461, '1);
-      add_reg(b + R_LOOP0 + 20, ACC_RW, (9216 << 16) | 6554, '1);
+      add_reg(b + R_LOOP0 + 20, ACC_RW, (9216 << 16) | 9830, '1);
       add_reg(b + R_LOOP0 + 24, ACC_RW, 0, '1);
       add_reg(b + R_LOOP0 + 28, ACC_RW, 0, '1);
       add_reg(b + R_REC_EN, ACC_RW, 0, 32'hF);
