@@ -15,6 +15,7 @@ lao_sample_if.sv
 lao_sec_rd_if.sv
 lao_slot_if.sv
 lao_upd_if.sv
+lao_reset.sv
 lao_ram_sp.sv
 lao_ram_1r1w.sv
 lao_fifo.sv
