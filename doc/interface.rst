@@ -90,13 +90,37 @@ given in the constraints file.
 Reset
 -----
 
-The block has one reset, ``rst_n``, which is synchronous and resets every control flop. While
-``rst_n`` is low every ready output is low, ``m_axis_tvalid`` and ``irq`` are low, and samples are
-ignored. In the first cycle in which ``rst_n`` is high every slave port accepts a transfer and a
-sample is taken. Reset in the middle of a transfer abandons it: a master must restart every
-transaction that had not completed. Code memory contents are not reset, so codes must be loaded
-after power-up. Every register returns to its reset value, every channel becomes IDLE with generation
-0 and every queue and FIFO empties.
+The block has one reset, ``rst_n``, which is synchronous and resets every control flop. Each unit
+registers ``rst_n`` twice before its logic sees it, so the port drives one flop per unit and no
+reset net crosses the block in one cycle. Datapath registers, pipeline data and memories are not
+reset, and no output depends on them before they are written.
+
+Edges are counted from E0, the first rising edge of ``clk`` at which ``rst_n`` is sampled low (on
+entry) or high (on exit).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port or output
+     - entry into reset (``rst_n`` sampled low at E0)
+     - exit from reset (``rst_n`` sampled high at E0)
+   * - every ready output, ``s_axil_bvalid``, ``s_axil_rvalid``, ``s_axi_bvalid``,
+       ``s_axi_rvalid``, ``m_axis_tvalid``
+     - low in the cycle after E0 and for as long as ``rst_n`` stays low
+     - low until E2; the first transfer on a slave port can complete at E3
+   * - ``irq``
+     - low from the cycle after E2
+     - low until an interrupt source is set by an event after E2
+   * - sample port and ``meas_strobe``
+     - ignored from E2 on
+     - the first sample and strobe are taken at E2
+
+Between E0 and E2 of an entry the logic still runs, but no transfer can complete on a port because
+its ready and valid outputs are already low. Reset in the middle of a transfer abandons it: a master
+must restart every transaction that had not completed. Code memory contents are not reset, so codes
+must be loaded after power-up. Every register returns to its reset value, every channel becomes IDLE
+with generation 0 and every queue and FIFO empties, which discards every record not yet sent on the
+stream.
 
 Sample port
 -----------
