@@ -106,7 +106,7 @@ entry) or high (on exit).
      - exit from reset (``rst_n`` sampled high at E0)
    * - every ready output, ``s_axil_bvalid``, ``s_axil_rvalid``, ``s_axi_bvalid``,
        ``s_axi_rvalid``, ``m_axis_tvalid``
-     - low in the cycle after E0 and for as long as ``rst_n`` stays low
+     - low while ``rst_n`` is low, so no transfer completes at E0 or later
      - low until E2; the first transfer on a slave port can complete at E3
    * - ``irq``
      - low from the cycle after E2
