@@ -30,11 +30,11 @@ Bench::~Bench() {
 
 void Bench::set_reset(bool asserted) {
   if (asserted && !reset_next_) {
+    records.on_reset();
     axil.abort();
     axi.abort();
     sink.abort();
     samples.abort();
-    records.on_reset();
   }
   reset_next_ = asserted;
 }
@@ -43,6 +43,7 @@ void Bench::step() {
   const bool was_reset = reset_asserted_;
   reset_asserted_ = reset_next_;
   if (was_reset && !reset_asserted_) reset_release_cycle = cycle;
+  if (!was_reset && reset_asserted_) reset_entry_cycle = cycle;
   dut->rst_n = !reset_asserted_;
 
   axil.drive(dut, reset_asserted_);
@@ -54,8 +55,13 @@ void Bench::step() {
   dut->clk = 0;
   dut->eval();
 
-  // Synchronous reset: registered outputs are checked once a reset cycle has been clocked.
-  if (reset_asserted_ && was_reset && cycle > 0 && check_reset_outputs) check_outputs_in_reset();
+  // Without the edge-exact checks, registered outputs are checked once a reset cycle has been
+  // clocked.
+  if (check_reset_outputs && check_reset_timing) {
+    check_reset_edges();
+  } else if (reset_asserted_ && was_reset && cycle > 0 && check_reset_outputs) {
+    check_outputs_in_reset();
+  }
   axil.sample(dut);
   axi.sample(dut);
   sink.sample(dut);
@@ -77,6 +83,10 @@ void Bench::step() {
   }
   if (context_->gotError()) fatal("assertion failure or $error in the design");
   if (context_->gotFinish()) fatal("$finish or $stop in the design");
+}
+
+bool Bench::inputs_ignored() const {
+  return reset_asserted_ || cycle < reset_release_cycle + 2;
 }
 
 void Bench::run(uint64_t cycles) {
@@ -109,6 +119,36 @@ void Bench::check_outputs_in_reset() {
         "AXI4 ready or valid high in reset");
   check(!dut->m_axis_tvalid, "m_axis_tvalid high in reset");
   check(!dut->irq, "irq high in reset");
+}
+
+bool Bench::handshake_outputs_low() const {
+  return !dut->s_axil_awready && !dut->s_axil_wready && !dut->s_axil_arready &&
+         !dut->s_axil_bvalid && !dut->s_axil_rvalid && !dut->s_axi_awready && !dut->s_axi_wready &&
+         !dut->s_axi_arready && !dut->s_axi_bvalid && !dut->s_axi_rvalid && !dut->m_axis_tvalid;
+}
+
+// Runs before the rising edge, so `cycle` is the number of the edge that samples the outputs.
+void Bench::check_reset_edges() {
+  const bool exit_window = !reset_asserted_ && cycle <= reset_release_cycle + 2;
+  if (reset_asserted_ || exit_window) {
+    const bool low = handshake_outputs_low();
+    const char* side = reset_asserted_ ? "entry" : "exit";
+    const uint64_t edge = cycle - (reset_asserted_ ? reset_entry_cycle : reset_release_cycle);
+    if (!low) {
+      check(false,
+            "handshake output high at E%llu of reset %s: axil aw/w/ar %u%u%u b/r %u%u, axi aw/w/ar "
+            "%u%u%u b/r %u%u, tvalid %u",
+            static_cast<unsigned long long>(edge), side, dut->s_axil_awready, dut->s_axil_wready,
+            dut->s_axil_arready, dut->s_axil_bvalid, dut->s_axil_rvalid, dut->s_axi_awready,
+            dut->s_axi_wready, dut->s_axi_arready, dut->s_axi_bvalid, dut->s_axi_rvalid,
+            dut->m_axis_tvalid);
+    }
+  }
+  const bool irq_window = cycle >= reset_entry_cycle + 3 && (reset_asserted_ || exit_window);
+  if (irq_window) {
+    check(!dut->irq, "irq high %llu cycles after reset entry",
+          static_cast<unsigned long long>(cycle - reset_entry_cycle));
+  }
 }
 
 // REGISTER ACCESS
@@ -177,6 +217,13 @@ uint8_t Bench::command(unsigned chan, unsigned opcode, uint8_t tag, const Expect
 
 void Bench::vcheck(bool condition, const char* format, va_list args) {
   if (condition) return;
+  if (muted_) {
+    ++muted_errors;
+    std::printf("expected error [cycle %llu] ", static_cast<unsigned long long>(cycle));
+    std::vprintf(format, args);
+    std::printf("\n");
+    return;
+  }
   ++errors_;
   if (errors_ <= error_print_limit) {
     std::printf("ERROR [cycle %llu] ", static_cast<unsigned long long>(cycle));
@@ -193,6 +240,7 @@ void Bench::check(bool condition, const char* format, ...) {
 }
 
 void Bench::fatal(const char* format, ...) {
+  muted_ = false;
   va_list args;
   va_start(args, format);
   vcheck(false, format, args);

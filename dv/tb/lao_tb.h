@@ -55,8 +55,10 @@ class Bench {
   void reset(unsigned cycles = 4);
   void set_reset(bool asserted);  // held from the next cycle on
   bool in_reset() const { return reset_asserted_; }
+  bool inputs_ignored() const;  // samples and strobes in this cycle are not taken
   bool wait_for(const std::function<bool()>& done, uint64_t limit, const char* what);
-  uint64_t reset_release_cycle = 0;  // first cycle with rst_n high
+  uint64_t reset_entry_cycle = 0;    // E0 of the last entry, first cycle with rst_n low
+  uint64_t reset_release_cycle = 0;  // E0 of the last exit, first cycle with rst_n high
 
   // REGISTER ACCESS
   uint8_t write(uint32_t addr, uint32_t data, uint8_t strb = 0xF);
@@ -87,14 +89,25 @@ class Bench {
 
   // reset-time checks of the outputs run every cycle
   bool check_reset_outputs = true;
+  // Edge-exact reset checks: handshake outputs low from E0 of an entry and until E2 of an exit,
+  // irq low from E3 of an entry to E2 of the exit.
+  bool check_reset_timing = false;
+
+  // Failed checks inside a muted stretch are counted here instead of failing the test, so that a
+  // test can prove that a checker fires.
+  void mute_errors(bool muted) { muted_ = muted; }
+  unsigned muted_errors = 0;
 
  private:
   VerilatedContext* context_;
   bool reset_asserted_ = true;
   bool reset_next_ = true;
+  bool muted_ = false;
   unsigned errors_ = 0;
   uint64_t last_activity_ = 0;
   void check_outputs_in_reset();
+  void check_reset_edges();
+  bool handshake_outputs_low() const;
   void vcheck(bool condition, const char* format, va_list args);
 };
 

@@ -10,6 +10,16 @@ static bool chance(std::mt19937_64& rng, double probability) {
   return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < probability;
 }
 
+// A request goes valid once its gap has run out and stays valid until it is taken.
+static void raise_valid(bool& valid, int& gap_left, bool pending) {
+  if (valid || !pending) return;
+  if (gap_left > 0) {
+    --gap_left;
+  } else {
+    valid = true;
+  }
+}
+
 // AXI4-LITE MASTER
 
 int AxilMaster::gap() {
@@ -50,27 +60,9 @@ void AxilMaster::drive(Vlao_top* dut, bool in_reset) {
   }
 
   if (zero_gap_next) aw_gap_ = w_gap_ = ar_gap_ = 0;
-  if (!aw_valid_ && !aw_queue_.empty()) {
-    if (aw_gap_ > 0) {
-      --aw_gap_;
-    } else {
-      aw_valid_ = true;
-    }
-  }
-  if (!w_valid_ && !w_queue_.empty()) {
-    if (w_gap_ > 0) {
-      --w_gap_;
-    } else {
-      w_valid_ = true;
-    }
-  }
-  if (!ar_valid_ && !ar_queue_.empty()) {
-    if (ar_gap_ > 0) {
-      --ar_gap_;
-    } else {
-      ar_valid_ = true;
-    }
-  }
+  raise_valid(aw_valid_, aw_gap_, !aw_queue_.empty());
+  raise_valid(w_valid_, w_gap_, !w_queue_.empty());
+  raise_valid(ar_valid_, ar_gap_, !ar_queue_.empty());
   zero_gap_next = false;
 
   dut->s_axil_awvalid = aw_valid_;
@@ -116,6 +108,7 @@ void AxilMaster::sample(Vlao_top* dut) {
     auto op = aw_queue_.front();
     aw_queue_.pop_front();
     op->aw_done = true;
+    op->aw_cycle = now;
     if (op->w_done) accepted(op);
     aw_valid_ = false;
     aw_gap_ = gap();
@@ -125,6 +118,7 @@ void AxilMaster::sample(Vlao_top* dut) {
     auto op = w_queue_.front();
     w_queue_.pop_front();
     op->w_done = true;
+    op->w_cycle = now;
     if (op->aw_done) accepted(op);
     w_valid_ = false;
     w_gap_ = gap();
@@ -146,6 +140,7 @@ void AxilMaster::sample(Vlao_top* dut) {
     auto op = ar_queue_.front();
     ar_queue_.pop_front();
     op->aw_done = true;
+    op->aw_cycle = now;
     op->accept_cycle = now;
     ar_valid_ = false;
     ar_gap_ = gap();
@@ -184,6 +179,16 @@ void AxilMaster::abort() {
 }
 
 // AXI4 MASTER
+
+template <typename Id, typename Addr, typename Len, typename Size, typename Kind>
+static void drive_address(const AxiBurst& burst, Id& id, Addr& addr, Len& len, Size& size,
+                          Kind& kind) {
+  id = burst.id;
+  addr = burst.addr;
+  len = burst.len;
+  size = burst.size;
+  kind = burst.burst;
+}
 
 int AxiMaster::gap() {
   if (zero_gap_next || max_gap <= 0) return 0;
@@ -235,36 +240,14 @@ void AxiMaster::drive(Vlao_top* dut, bool in_reset) {
   }
 
   if (zero_gap_next) aw_gap_ = w_gap_ = ar_gap_ = 0;
-  if (!aw_valid_ && !aw_queue_.empty()) {
-    if (aw_gap_ > 0) {
-      --aw_gap_;
-    } else {
-      aw_valid_ = true;
-    }
-  }
-  if (!w_valid_ && !w_queue_.empty()) {
-    if (w_gap_ > 0) {
-      --w_gap_;
-    } else {
-      w_valid_ = true;
-    }
-  }
-  if (!ar_valid_ && !ar_queue_.empty()) {
-    if (ar_gap_ > 0) {
-      --ar_gap_;
-    } else {
-      ar_valid_ = true;
-    }
-  }
+  raise_valid(aw_valid_, aw_gap_, !aw_queue_.empty());
+  raise_valid(w_valid_, w_gap_, !w_queue_.empty());
+  raise_valid(ar_valid_, ar_gap_, !ar_queue_.empty());
   zero_gap_next = false;
 
   if (aw_valid_) {
-    const auto& burst = aw_queue_.front();
-    dut->s_axi_awid = burst->id;
-    dut->s_axi_awaddr = burst->addr;
-    dut->s_axi_awlen = burst->len;
-    dut->s_axi_awsize = burst->size;
-    dut->s_axi_awburst = burst->burst;
+    drive_address(*aw_queue_.front(), dut->s_axi_awid, dut->s_axi_awaddr, dut->s_axi_awlen,
+                  dut->s_axi_awsize, dut->s_axi_awburst);
   }
   dut->s_axi_awvalid = aw_valid_;
 
@@ -282,12 +265,8 @@ void AxiMaster::drive(Vlao_top* dut, bool in_reset) {
   dut->s_axi_wvalid = w_valid_;
 
   if (ar_valid_) {
-    const auto& burst = ar_queue_.front();
-    dut->s_axi_arid = burst->id;
-    dut->s_axi_araddr = burst->addr;
-    dut->s_axi_arlen = burst->len;
-    dut->s_axi_arsize = burst->size;
-    dut->s_axi_arburst = burst->burst;
+    drive_address(*ar_queue_.front(), dut->s_axi_arid, dut->s_axi_araddr, dut->s_axi_arlen,
+                  dut->s_axi_arsize, dut->s_axi_arburst);
   }
   dut->s_axi_arvalid = ar_valid_;
 
@@ -321,16 +300,10 @@ void AxiMaster::sample(Vlao_top* dut) {
   last_rdata_ = dut->s_axi_rdata;
   last_rlast_ = dut->s_axi_rlast;
 
-  if (aw_valid_ && dut->s_axi_awready) {
-    aw_queue_.front()->aw_done = true;
-    aw_queue_.front()->aw_cycle = now;
-    aw_queue_.pop_front();
-    aw_valid_ = false;
-    aw_gap_ = gap();
-    bench_.activity();
-  }
+  if (aw_valid_ && dut->s_axi_awready) take_address(aw_queue_, aw_valid_, aw_gap_, now);
   if (w_valid_ && dut->s_axi_wready) {
     auto burst = w_queue_.front();
+    if (burst->beats_sent == 0) burst->w_first_cycle = now;
     ++burst->beats_sent;
     if (burst->beats_sent > burst->len) w_queue_.pop_front();
     w_valid_ = false;
@@ -347,20 +320,11 @@ void AxiMaster::sample(Vlao_top* dut) {
                    "AXI4 B before the last beat of its burst (addr 0x%05x)", burst->addr);
       bench_.check(dut->s_axi_bid == burst->id, "AXI4 BID %u, expected %u", dut->s_axi_bid,
                    burst->id);
-      b_queue_.pop_front();
       burst->bresp = dut->s_axi_bresp;
-      burst->done = true;
-      burst->done_cycle = now;
+      finish(b_queue_, now);
     }
   }
-  if (ar_valid_ && dut->s_axi_arready) {
-    ar_queue_.front()->aw_done = true;
-    ar_queue_.front()->aw_cycle = now;
-    ar_queue_.pop_front();
-    ar_valid_ = false;
-    ar_gap_ = gap();
-    bench_.activity();
-  }
+  if (ar_valid_ && dut->s_axi_arready) take_address(ar_queue_, ar_valid_, ar_gap_, now);
   if (dut->s_axi_rvalid && rready_) {
     bench_.activity();
     if (r_queue_.empty() || !r_queue_.front()->aw_done) {
@@ -374,13 +338,25 @@ void AxiMaster::sample(Vlao_top* dut) {
       const bool last = burst->rdata.size() == burst->len + 1u;
       bench_.check(dut->s_axi_rlast == last, "AXI4 RLAST %u on beat %zu of %u",
                    dut->s_axi_rlast, burst->rdata.size(), burst->len + 1u);
-      if (last) {
-        r_queue_.pop_front();
-        burst->done = true;
-        burst->done_cycle = now;
-      }
+      if (last) finish(r_queue_, now);
     }
   }
+}
+
+void AxiMaster::take_address(std::deque<AxiBurstPtr>& queue, bool& valid, int& gap_left,
+                             uint64_t now) {
+  queue.front()->aw_done = true;
+  queue.front()->aw_cycle = now;
+  queue.pop_front();
+  valid = false;
+  gap_left = gap();
+  bench_.activity();
+}
+
+void AxiMaster::finish(std::deque<AxiBurstPtr>& queue, uint64_t now) {
+  queue.front()->done = true;
+  queue.front()->done_cycle = now;
+  queue.pop_front();
 }
 
 void AxiMaster::abort() {
@@ -440,7 +416,9 @@ void StreamSink::abort() {
 
 // SAMPLES AND MEASUREMENT STROBE
 
-void SampleDriver::drive(Vlao_top* dut, bool in_reset) {
+// Samples and strobe edges count from E2 after reset, the first edge at which the intake takes them.
+void SampleDriver::drive(Vlao_top* dut, bool /*in_reset*/) {
+  const bool ignored = bench_.inputs_ignored();
   bool valid;
   if (!forced.empty()) {
     valid = forced.front();
@@ -453,20 +431,23 @@ void SampleDriver::drive(Vlao_top* dut, bool in_reset) {
   }
 
   // strobe pin, raised in the cycle of a listed sample when it was low before
-  if (valid && !in_reset && strobe_samples.count(sent) && !strobe_level_) strobe_pending_ = 1;
+  if (valid && !ignored && strobe_samples.count(sent) && !strobe_level_) strobe_pending_ = 1;
   strobe_prev_ = strobe_level_;
-  if (strobe_pending_ > 0) {
+  if (!forced_strobe.empty()) {
+    strobe_level_ = forced_strobe.front();
+    forced_strobe.pop_front();
+  } else if (strobe_pending_ > 0) {
     strobe_level_ = true;
     --strobe_pending_;
   } else {
     strobe_level_ = false;
   }
   dut->meas_strobe = strobe_level_;
-  if (!in_reset && strobe_level_ && !strobe_prev_) mark_armed_ = true;
+  if (!ignored && strobe_level_ && !strobe_prev_) mark_armed_ = true;
 
   int8_t i = static_cast<int8_t>(bench_.rng());
   int8_t q = static_cast<int8_t>(bench_.rng());
-  if (valid && !in_reset) {
+  if (valid && !ignored) {
     if (source) source(i, q);
     const bool mark = mark_armed_;
     mark_armed_ = false;

@@ -29,6 +29,8 @@ struct AxilOp {
   uint32_t rdata = 0;
   uint8_t resp = 0;
   uint64_t accept_cycle = 0;  // write: later of AW and W, read: AR
+  uint64_t aw_cycle = 0;      // AW, or AR of a read
+  uint64_t w_cycle = 0;
   uint64_t done_cycle = 0;
 };
 using AxilOpPtr = std::shared_ptr<AxilOp>;
@@ -78,7 +80,8 @@ struct AxiBurst {
   uint8_t bresp = 0;
   std::vector<uint64_t> rdata;
   std::vector<uint8_t> rresp;
-  uint64_t aw_cycle = 0;
+  uint64_t aw_cycle = 0;       // AW, or AR of a read
+  uint64_t w_first_cycle = 0;  // first W beat
   uint64_t done_cycle = 0;
 };
 using AxiBurstPtr = std::shared_ptr<AxiBurst>;
@@ -112,6 +115,8 @@ class AxiMaster {
   uint64_t last_rdata_ = 0;
   bool last_rlast_ = false;
   int gap();
+  void take_address(std::deque<AxiBurstPtr>& queue, bool& valid, int& gap_left, uint64_t now);
+  void finish(std::deque<AxiBurstPtr>& queue, uint64_t now);
 };
 
 // AXI4-STREAM SINK
@@ -157,7 +162,8 @@ class SampleDriver {
   void strobe(unsigned high_cycles = 1) { strobe_pending_ = high_cycles; }
   void arm_mark() { mark_armed_ = true; }  // CTRL.MEAS accepted
   bool strobe_level() const { return strobe_level_; }
-  std::deque<bool> forced;  // one entry per cycle, overrides the spacing
+  std::deque<bool> forced;         // one entry per cycle, overrides the spacing
+  std::deque<bool> forced_strobe;  // one entry per cycle, overrides the strobe pin
   std::set<uint64_t> strobe_samples;  // sample numbers that get a strobe edge of their own
 
  private:

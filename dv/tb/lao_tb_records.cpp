@@ -188,12 +188,8 @@ void RecordChecker::on_status(const StatusRecord& record) {
                "channel %u completion %u reason %u out of encoding", chan, record.completion,
                record.reason);
 
-  // The bound runs from the later of the CMD write and the previous completion, and grows by
-  // every cycle in which the stream had a word waiting.
-  const uint64_t start_cycle = std::max(command.op->accept_cycle, last_completion_cycle_[chan]);
-  const uint64_t start_busy = std::max(command.stream_busy, last_completion_busy_[chan]);
-  const uint64_t allowed =
-      evaluation_bound + bound_margin + (stream_busy_cycles - start_busy);
+  const uint64_t start_cycle = bound_start(chan, command);
+  const uint64_t allowed = allowed_cycles(chan, command);
   if (command.expect.prompt) {
     bench_.check(record.cycle - start_cycle <= allowed,
                  "channel %u tag %u completed after %llu cycles, bound %llu", chan, record.tag,
@@ -204,7 +200,51 @@ void RecordChecker::on_status(const StatusRecord& record) {
   last_completion_busy_[chan] = stream_busy_cycles;
 }
 
+// The bound runs from the later of the CMD write and the previous completion, and grows by
+// every cycle in which the stream had a word waiting.
+uint64_t RecordChecker::bound_start(unsigned chan, const PendingCommand& command) const {
+  return std::max(command.op->accept_cycle, last_completion_cycle_[chan]);
+}
+
+uint64_t RecordChecker::allowed_cycles(unsigned chan, const PendingCommand& command) const {
+  const uint64_t start_busy = std::max(command.stream_busy, last_completion_busy_[chan]);
+  return evaluation_bound + bound_margin + (stream_busy_cycles - start_busy);
+}
+
 void RecordChecker::on_reset() {
+  // The last edge at which a record could leave is the one before E0 of the entry.
+  const uint64_t last_edge = bench_.cycle - 1;
+  prune();
+  for (unsigned chan = 0; chan < commands_.size(); ++chan) {
+    bool head = true;
+    for (const auto& command : commands_[chan]) {
+      const auto& op = command.op;
+      if (!op->aw_done || !op->w_done || !op->done) {
+        ++abandoned_at_reset;
+        continue;
+      }
+      // Only the head of a channel's queue is timed, since the others wait for it.
+      const bool timed = head && command.expect.prompt;
+      head = false;
+      if (timed && last_edge - bound_start(chan, command) > allowed_cycles(chan, command)) {
+        ++overdue_at_reset;
+        bench_.check(false,
+                     "channel %u tag %u opcode %u was due %llu cycles after its CMD write and had "
+                     "not completed when reset began %llu cycles after it",
+                     chan, command.tag, command.opcode,
+                     static_cast<unsigned long long>(allowed_cycles(chan, command)),
+                     static_cast<unsigned long long>(last_edge - bound_start(chan, command)));
+      } else {
+        ++discarded_at_reset;
+      }
+    }
+  }
+  if (bench_.sink.mid_packet()) ++packets_cut_at_reset;
+
+  for (auto& queue : dumps) queue.clear();
+  for (auto& queue : meas) queue.clear();
+  for (auto& queue : events) queue.clear();
+  for (auto& queue : status) queue.clear();
   seq_started_ = false;
   next_seq_ = 0;
   for (auto& queue : commands_) queue.clear();

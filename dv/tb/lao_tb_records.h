@@ -109,7 +109,7 @@ class RecordChecker {
   explicit RecordChecker(Bench& bench) : bench_(bench) {}
 
   void on_packet(const std::vector<uint64_t>& words, uint64_t cycle);
-  void on_reset();
+  void on_reset();  // called before the agents drop their transfers
   void expect_command(unsigned chan, uint8_t opcode, uint8_t tag, const Expect& expect,
                       const AxilOpPtr& op);
   void prune();
@@ -131,6 +131,13 @@ class RecordChecker {
   uint64_t record_count_by_type[16] = {};
   bool keep_dumps = true;
 
+  // Reset discards every record not yet sent. A completion whose CMD write was answered OKAY and
+  // that was still within its bound is counted as discarded; one past its bound is an error.
+  unsigned discarded_at_reset = 0;
+  unsigned overdue_at_reset = 0;
+  unsigned abandoned_at_reset = 0;   // CMD writes not answered before the reset
+  unsigned packets_cut_at_reset = 0;
+
  private:
   Bench& bench_;
   bool seq_started_ = false;
@@ -139,6 +146,8 @@ class RecordChecker {
   std::array<uint64_t, 32> last_completion_cycle_{};
   std::array<uint64_t, 32> last_completion_busy_{};
   void on_status(const StatusRecord& record);
+  uint64_t allowed_cycles(unsigned chan, const PendingCommand& command) const;
+  uint64_t bound_start(unsigned chan, const PendingCommand& command) const;
 };
 
 }  // namespace tb

@@ -1,3 +1,5 @@
+#include <memory>
+#include <set>
 #include <vector>
 
 #include "lao_test_util.h"
@@ -7,10 +9,11 @@ using tb::Expect;
 
 namespace {
 
-void check_reset_values(Bench& bench, const char* when) {
+// `skip` lists registers that the accesses from E0 of the exit have changed.
+void check_reset_values(Bench& bench, const char* when, const std::set<uint32_t>& skip = {}) {
   auto check_page = [&](uint32_t base, const std::vector<tests::Register>& table) {
     for (const auto& reg : table) {
-      if (!reg.check_reset) continue;
+      if (!reg.check_reset || skip.count(base + reg.offset)) continue;
       uint32_t value = 0;
       const uint8_t resp = bench.read(base + reg.offset, value);
       bench.check(resp == 0 && value == reg.reset, "%s: %s at 0x%04x reads 0x%08x resp %u, reset 0x%08x",
@@ -160,13 +163,122 @@ void check_overrun(Bench& bench) {
   bench.check(!(bench.read(LAO_IRQ_STATUS) & LAO_IRQ_OVERRUN), "overrun status bit not cleared by W1C");
 }
 
-// Traffic on one or all of the bus ports, then a reset at a random point inside it.
-enum Traffic { REGISTERS = 1, CODES = 2, STREAM = 4 };
+// ACCESSES FROM E0 OF A RESET EXIT
+// Every request is presented from E0, the first edge with rst_n high. Addresses must be taken at
+// exactly E3, write data not before E3, and samples and strobe edges count from E2.
+struct FirstAccess {
+  tb::AxilOpPtr write, read;
+  tb::AxiBurstPtr burst, fetch;
+  std::vector<uint64_t> words;
+  uint32_t time_load = 0;
+};
+
+struct SamplePattern {
+  std::vector<bool> valid;   // from E0
+  std::vector<bool> strobe;  // from E0
+  uint32_t samples;          // taken from E2 on
+  uint32_t marks;
+};
+
+const SamplePattern kPatterns[] = {
+    {{true, true, false}, {false, true, false}, 0, 0},
+    {{false, false, true}, {false, false, true}, 1, 1},
+    {{true, true, true}, {true, false, false}, 1, 0},
+};
+
+FirstAccess post_first_access(Bench& bench, const SamplePattern& pattern) {
+  FirstAccess access;
+  bench.axil.zero_gap_next = true;
+  bench.axi.zero_gap_next = true;
+  bench.axil.ready_probability = 1.0;
+  bench.axi.ready_probability = 1.0;
+  bench.sink.ready_probability = 1.0;
+  access.time_load = static_cast<uint32_t>(bench.rng());
+  access.write = bench.axil.post_write(LAO_TIME_LOAD_LO, access.time_load);
+  access.read = bench.axil.post_read(LAO_ID);
+  access.words = {bench.rng()};
+  const unsigned chan = static_cast<unsigned>(bench.rng() % bench.build.channels());
+  access.burst = bench.axi.post_write(LAO_CODE_ADDR(chan, 2, 3), access.words, {}, 5);
+  access.fetch = bench.axi.post_read(LAO_CODE_ADDR(0, 0, 0), 1, 6);
+  bench.samples.forced.assign(pattern.valid.begin(), pattern.valid.end());
+  bench.samples.forced_strobe.assign(pattern.strobe.begin(), pattern.strobe.end());
+  return access;
+}
+
+void check_first_access(Bench& bench, const FirstAccess& access, const SamplePattern& pattern) {
+  bench.wait_op(access.write);
+  bench.wait_op(access.read);
+  bench.wait_burst(access.burst);
+  bench.wait_burst(access.fetch);
+
+  const uint64_t e3 = bench.reset_release_cycle + 3;
+  auto edge = [&](uint64_t cycle) {
+    return static_cast<long long>(cycle) - static_cast<long long>(bench.reset_release_cycle);
+  };
+  bench.check(access.write->aw_cycle == e3, "AXI4-Lite AW taken at E%lld, expected E3",
+              edge(access.write->aw_cycle));
+  bench.check(access.write->w_cycle >= e3, "AXI4-Lite W taken at E%lld, before E3",
+              edge(access.write->w_cycle));
+  bench.check(access.read->aw_cycle == e3, "AXI4-Lite AR taken at E%lld, expected E3",
+              edge(access.read->aw_cycle));
+  bench.check(access.burst->aw_cycle == e3, "AXI4 AW taken at E%lld, expected E3",
+              edge(access.burst->aw_cycle));
+  bench.check(access.burst->w_first_cycle >= e3, "AXI4 W taken at E%lld, before E3",
+              edge(access.burst->w_first_cycle));
+  bench.check(access.fetch->aw_cycle == e3, "AXI4 AR taken at E%lld, expected E3",
+              edge(access.fetch->aw_cycle));
+  bench.check(access.write->resp == 0 && access.read->resp == 0 &&
+                  access.read->rdata == LAO_ID_VALUE,
+              "first register access answered %u/%u with ID 0x%08x", access.write->resp,
+              access.read->resp, access.read->rdata);
+  bench.check(access.burst->bresp == 0 && access.fetch->rresp.size() == 1 &&
+                  access.fetch->rresp[0] == 0,
+              "first code access answered %u/%u", access.burst->bresp,
+              access.fetch->rresp.empty() ? 9u : access.fetch->rresp[0]);
+  bench.check(bench.read(LAO_TIME_LOAD_LO) == access.time_load, "first register write lost");
+
+  bench.run(16);
+  const uint32_t time = bench.read(LAO_TIME_LO);
+  bench.check(time == pattern.samples && bench.read(LAO_TIME_HI) == 0,
+              "receiver time %u after the first edges, %u samples taken from E2", time,
+              pattern.samples);
+  const uint32_t marks = bench.read(LAO_MEAS_COUNT);
+  bench.check(marks == pattern.marks, "MEAS_COUNT %u after the first edges, %u strobe edges from E2",
+              marks, pattern.marks);
+  bench.check(bench.samples.sent == pattern.samples, "driver counted %llu samples, %u expected",
+              static_cast<unsigned long long>(bench.samples.sent), pattern.samples);
+
+  const unsigned chan = (access.burst->addr >> 13) & 0x1F;
+  auto readback = bench.axi.post_read(LAO_CODE_ADDR(chan, 2, 3), 1, 7);
+  bench.wait_burst(readback);
+  bench.check(readback->rdata.size() == 1 && readback->rdata[0] == access.words[0],
+              "first code write reads back 0x%016llx",
+              readback->rdata.empty() ? 0ull : static_cast<unsigned long long>(readback->rdata[0]));
+}
+
+// A reset of `length` cycles with the accesses presented from E0 of its exit.
+void reset_with_first_access(Bench& bench, unsigned length, const SamplePattern& pattern) {
+  bench.samples.spacing = 0;
+  bench.set_reset(true);
+  bench.run(length);
+  bench.samples.sent = 0;
+  const FirstAccess access = post_first_access(bench, pattern);
+  bench.set_reset(false);
+  check_first_access(bench, access, pattern);
+}
+
+// RESET IN MID-TRAFFIC
+// Traffic on one port at a time or on all, then a reset at a random point inside it.
+enum Traffic { REGISTERS = 1, CODES = 2, STREAM = 4, SAMPLES = 8 };
 
 void reset_under_traffic(Bench& bench, unsigned round, unsigned traffic) {
   const unsigned channels = bench.build.channels();
   bench.sink.ready_probability = 0.3;
+  bench.axil.ready_probability = 0.7;
+  bench.axi.ready_probability = 0.7;
 
+  // every interrupt source enabled, so irq is high when a completion or an overrun comes in
+  bench.write_ok(LAO_IRQ_ENABLE, 0x1FF);
   if (traffic & CODES) {
     std::vector<uint64_t> words(64);
     for (auto& word : words) word = bench.rng();
@@ -184,79 +296,90 @@ void reset_under_traffic(Bench& bench, unsigned round, unsigned traffic) {
       bench.axil.post_read(LAO_CH_BASE(target) + LAO_CH_STATE);
     }
   }
-  bench.samples.spacing = 3;
+  if (traffic & SAMPLES) {
+    bench.samples.spacing = 1 + static_cast<unsigned>(bench.rng() % 3);
+    for (uint64_t n = 1; n < 40; n += 7) bench.samples.strobe_samples.insert(bench.samples.sent + n);
+  }
 
   const uint64_t delay = 10 + bench.rng() % 120;
   bench.run(delay);
   const unsigned length = 1 + static_cast<unsigned>(bench.rng() % 6);
-  bench.note("reset of %u cycles after %llu cycles of traffic", length,
-             static_cast<unsigned long long>(delay));
-  bench.samples.spacing = 0;
-  bench.reset(length);
-  bench.sink.ready_probability = 1.0;
+  bench.note("reset of %u cycles after %llu cycles of traffic %u, irq %u", length,
+             static_cast<unsigned long long>(delay), traffic, bench.dut->irq);
+  const unsigned overdue = bench.records.overdue_at_reset;
+  reset_with_first_access(bench, length, kPatterns[round % 3]);
+  bench.samples.strobe_samples.clear();
+  bench.check(bench.records.overdue_at_reset == overdue, "a completion due before the reset was lost");
 
-  // the ports stay idle after reset with nothing requested
+  // nothing more leaves the ports with nothing requested
   for (unsigned n = 0; n < 40; ++n) {
     bench.step();
     bench.check(!bench.dut->s_axil_bvalid && !bench.dut->s_axil_rvalid && !bench.dut->s_axi_bvalid &&
-                    !bench.dut->s_axi_rvalid && !bench.dut->m_axis_tvalid,
-                "a response or record after reset with nothing requested");
+                    !bench.dut->s_axi_rvalid && !bench.dut->m_axis_tvalid && !bench.dut->irq,
+                "a response, record or interrupt after reset with nothing requested");
   }
-  check_reset_values(bench, "after reset in traffic");
+  check_reset_values(bench, "after reset in traffic",
+                     {LAO_TIME_LO, LAO_TIME_HI, LAO_TIME_LOAD_LO, LAO_MEAS_COUNT, LAO_DC_EST});
 }
 
-// Requests wait at every port as reset ends and must be taken in the first cycle.
-void first_cycle_access(Bench& bench, unsigned length) {
-  bench.set_reset(true);
-  bench.run(length);
-  bench.axil.zero_gap_next = true;
-  bench.axi.zero_gap_next = true;
-  auto write = bench.axil.post_write(LAO_TIME_LOAD_LO, 0xCAFEF00D);
-  auto read = bench.axil.post_read(LAO_ID);
-  std::vector<uint64_t> words = {0x0123456789ABCDEFull};
-  auto burst = bench.axi.post_write(LAO_CODE_ADDR(1, 2, 3), words, {}, 5);
-  auto fetch = bench.axi.post_read(LAO_CODE_ADDR(0, 0, 0), 1, 6);
+// RECORDS AT RESET
+// Completions held in the output FIFO by a stalled stream are discarded by a reset and never sent
+// afterwards. A completion that was due before the reset and never came must fail the test, which
+// the checker is shown to do on an injected expectation.
+void records_at_reset(Bench& bench) {
+  bench.sink.ready_probability = 0.0;
+  const unsigned channels = bench.build.channels();
+  const unsigned count = channels < 6 ? channels : 6;
+  std::vector<tb::AxilOpPtr> writes;
+  for (unsigned chan = 0; chan < count; ++chan) {
+    writes.push_back(bench.post_command(chan, 0, static_cast<uint8_t>(0xA0 + chan),
+                                        Expect::rejected(LAO_RSN_RESERVED)));
+  }
+  for (const auto& op : writes) {
+    bench.wait_op(op);
+    bench.check(op->resp == 0, "CMD write answered %u", op->resp);
+  }
+  bench.run(300);
+  bench.check(bench.dut->m_axis_tvalid, "no completion waiting with the stream held off");
+
+  const unsigned discarded = bench.records.discarded_at_reset;
+  const unsigned overdue = bench.records.overdue_at_reset;
+  bench.reset(2);
+  bench.check(bench.records.discarded_at_reset - discarded == count,
+              "%u completions discarded by the reset, %u were waiting",
+              bench.records.discarded_at_reset - discarded, count);
+  bench.check(bench.records.overdue_at_reset == overdue, "completions lost before the reset");
   bench.sink.ready_probability = 1.0;
+  const uint64_t records = bench.records.record_count;
+  bench.run(500);
+  bench.check(bench.records.record_count == records, "%llu records sent after the reset",
+              static_cast<unsigned long long>(bench.records.record_count - records));
+  for (unsigned chan = 0; chan < count; ++chan) {
+    bench.check(bench.read(LAO_CH_BASE(chan) + LAO_CH_CPL_COUNT) == 0,
+                "channel %u CPL_COUNT not cleared by the reset", chan);
+  }
+
+  // a prompt completion, written long ago and never sent
+  auto lost = std::make_shared<tb::AxilOp>();
+  lost->write = true;
+  lost->aw_done = lost->w_done = lost->done = true;
+  lost->accept_cycle = bench.cycle - 1000;
+  bench.records.expect_command(1, 0, 0x5A, Expect::rejected(LAO_RSN_RESERVED), lost);
+  const unsigned muted = bench.muted_errors;
+  bench.mute_errors(true);
+  bench.set_reset(true);
+  bench.mute_errors(false);
+  bench.run(2);
   bench.set_reset(false);
-  bench.samples.forced = {true};
-  bench.wait_op(write);
-  bench.wait_op(read);
-  bench.wait_burst(burst);
-  bench.wait_burst(fetch);
-
-  const uint64_t first = bench.reset_release_cycle;
-  bench.check(write->accept_cycle == first, "AXI4-Lite write taken %llu cycles after reset",
-              static_cast<unsigned long long>(write->accept_cycle - first));
-  bench.check(read->accept_cycle == first, "AXI4-Lite read taken %llu cycles after reset",
-              static_cast<unsigned long long>(read->accept_cycle - first));
-  bench.check(burst->aw_cycle == first, "AXI4 write address taken %llu cycles after reset",
-              static_cast<unsigned long long>(burst->aw_cycle - first));
-  bench.check(fetch->aw_cycle == first, "AXI4 read address taken %llu cycles after reset",
-              static_cast<unsigned long long>(fetch->aw_cycle - first));
-  bench.check(write->resp == 0 && read->resp == 0 && read->rdata == LAO_ID_VALUE,
-              "first-cycle register access answered %u/%u with ID 0x%08x", write->resp,
-              read->resp, read->rdata);
-  bench.check(burst->bresp == 0 && fetch->rresp.size() == 1 && fetch->rresp[0] == 0,
-              "first-cycle code access answered %u/%u", burst->bresp,
-              fetch->rresp.empty() ? 9u : fetch->rresp[0]);
-  bench.check(bench.read(LAO_TIME_LOAD_LO) == 0xCAFEF00D, "first-cycle write lost");
-
-  // the sample given in the first cycle has been issued
-  bench.run(16);
-  const uint32_t time = bench.read(LAO_TIME_LO);
-  bench.check(time == 1 && bench.read(LAO_TIME_HI) == 0,
-              "receiver time %u after one sample in the first cycle", time);
-
-  auto readback = bench.axi.post_read(LAO_CODE_ADDR(1, 2, 3), 1, 7);
-  bench.wait_burst(readback);
-  bench.check(readback->rdata.size() == 1 && readback->rdata[0] == words[0],
-              "first-cycle code write reads back 0x%016llx",
-              readback->rdata.empty() ? 0ull : static_cast<unsigned long long>(readback->rdata[0]));
+  bench.check(bench.records.overdue_at_reset == overdue + 1 && bench.muted_errors == muted + 1,
+              "a completion due before the reset and never sent passed unnoticed");
+  bench.run(8);
 }
 
 }  // namespace
 
 LAO_TEST(top_reset, "top-reset") {
+  bench.check_reset_timing = true;
   bench.reset(3 + bench.rng() % 8);
   bench.run(8);
   check_reset_values(bench, "after power-up reset");
@@ -265,9 +388,12 @@ LAO_TEST(top_reset, "top-reset") {
   check_interrupt(bench);
   check_overrun(bench);
 
-  const unsigned traffic[] = {REGISTERS, CODES, STREAM, REGISTERS | CODES | STREAM};
-  for (unsigned round = 0; round < 8; ++round) reset_under_traffic(bench, round, traffic[round % 4]);
-  for (unsigned length : {1u, 2u, 5u}) first_cycle_access(bench, length);
+  const unsigned traffic[] = {REGISTERS, CODES, STREAM, SAMPLES, REGISTERS | CODES | STREAM | SAMPLES};
+  for (unsigned round = 0; round < 10; ++round) reset_under_traffic(bench, round, traffic[round % 5]);
+  for (unsigned length : {1u, 2u, 5u}) {
+    for (const auto& pattern : kPatterns) reset_with_first_access(bench, length, pattern);
+  }
+  records_at_reset(bench);
 
   bench.reset(2);
   tests::drain_commands(bench, 0xEE);
