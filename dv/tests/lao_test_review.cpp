@@ -14,7 +14,11 @@ using tb::Expect;
 
 namespace {
 
-constexpr double kTwo32 = 4294967296.0;
+using tests::code_error;
+using tests::dumps_of;
+using tests::kTwo32;
+using tests::loop_gains;
+using tests::meas_of;
 
 // HELPERS
 
@@ -72,22 +76,6 @@ void detach(Bench& bench) {
   bench.samples.strobe_samples.clear();
 }
 
-std::vector<lao::Dump> dumps_of(const std::vector<lao::Dump>& all, unsigned chan) {
-  std::vector<lao::Dump> out;
-  for (const auto& dump : all) {
-    if (dump.chan == static_cast<int>(chan)) out.push_back(dump);
-  }
-  return out;
-}
-
-std::vector<lao::Meas> meas_of(const std::vector<lao::Meas>& all, unsigned chan) {
-  std::vector<lao::Meas> out;
-  for (const auto& latch : all) {
-    if (latch.chan == static_cast<int>(chan) && latch.running) out.push_back(latch);
-  }
-  return out;
-}
-
 void clear_records(Bench& bench) {
   for (auto& queue : bench.records.dumps) queue.clear();
   for (auto& queue : bench.records.meas) queue.clear();
@@ -110,72 +98,6 @@ lao::ChannelSettings quiet_settings(uint32_t code_len, uint64_t start, unsigned 
 }
 
 // SIGNAL-DRIVEN CHANNELS
-
-// Loop gains of the reset bandwidths recomputed for an update of `seconds`, with a window of
-// 2^window_log2 updates.
-void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_log2) {
-  const double w0 = 10.0 / 0.7845;
-  const auto word = [](double value, double scale) {
-    return static_cast<uint32_t>(std::lround(value * scale)) & 0xFFFFu;
-  };
-  const double bt = 5.0 * seconds;
-  s.loop[0] = word(2.4 * w0 * seconds, 65536.0) | (word(1.1 * w0 * w0 * seconds * seconds, 16777216.0) << 16);
-  s.loop[1] = word(std::pow(w0 * seconds, 3.0), kTwo32) | (8192u << 16);
-  s.loop[2] = word(4.0 * bt / (1.0 + 2.0 * bt), 65536.0);
-  s.loop[3] = 36003u | (window_log2 << 16) | (80u << 24);
-  s.loop[4] = 5461u | (2048u << 16);
-  s.loop[5] = 9830u | (9216u << 16);
-  s.loop[6] = 0;
-  s.loop[7] = 0;
-}
-
-// Settings that start on `start` with the generator's true NCO words, offset by a code error
-// (chips, replica late when positive) and a Doppler error (Hz).
-lao::ChannelSettings on_signal(const lao::SignalGenerator& generator, const uint8_t sec_len[4],
-                               uint64_t start, double sample_rate, double code_error, double doppler_error) {
-  lao::ChannelSettings s;
-  s.code_len = generator.code_len();
-  for (unsigned k = 0; k < 4; ++k) s.sec_len[k] = sec_len[k];
-  s.start = start;
-  s.sec_valid = true;
-  s.sync_en = false;
-  s.data_en = false;
-  s.n_int = 1;
-  s.n_ext = 1;
-  s.mode = 0;
-  const lao::NcoStart truth = generator.nco_start(start);
-  s.carr_phase = truth.carr_phase;
-  s.carr_freq = truth.carr_freq + static_cast<int32_t>(std::lround(doppler_error / sample_rate * kTwo32));
-  s.code_rate = truth.code_rate;
-  const int64_t span = int64_t(s.code_len) << 32;
-  int64_t phase = (int64_t(truth.code_chip) << 32) + truth.code_frac -
-                  static_cast<int64_t>(std::llround(code_error * kTwo32));
-  int64_t wraps = 0;
-  while (phase < 0) {
-    phase += span;
-    --wraps;
-  }
-  while (phase >= span) {
-    phase -= span;
-    ++wraps;
-  }
-  s.code_chip = static_cast<uint16_t>(phase >> 32);
-  s.code_frac = static_cast<uint32_t>(phase);
-  for (unsigned k = 0; k < 4; ++k) {
-    const int length = s.sec_len[k];
-    s.sec_phase[k] = static_cast<uint8_t>(((truth.sec_phase[k] + wraps) % length + length) % length);
-  }
-  return s;
-}
-
-double code_error(const lao::SignalGenerator& generator, uint64_t sample, uint16_t chip, uint32_t frac) {
-  const lao::Truth truth = generator.truth(sample);
-  const double length = generator.code_len();
-  double error = chip + frac / kTwo32 - (truth.chip + truth.chip_fraction);
-  if (error > length / 2.0) error -= length;
-  if (error < -length / 2.0) error += length;
-  return error;
-}
 
 double doppler_hz(int32_t carr_freq, double sample_rate) { return carr_freq / kTwo32 * sample_rate; }
 
@@ -235,7 +157,7 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
   const uint64_t start = 400;
   const std::vector<double> errors = {1.0 / 3.0, -1.0 / 3.0};
   for (unsigned chan = 0; chan < errors.size(); ++chan) {
-    lao::ChannelSettings s = on_signal(generator, sec_len, start + 7 * chan, kSampleRate, errors[chan], 0.0);
+    lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, start + 7 * chan, kSampleRate, errors[chan], 0.0);
     loop_gains(s, epoch_seconds, 3);
     s.loop[5] = 9830u | (spth << 16);
     s.off_fb = 13;
@@ -441,7 +363,7 @@ LAO_TEST(review_sync, "top-review-sync") {
   lao::SignalGenerator generator(config, codes);
 
   const unsigned chan = 7;
-  lao::ChannelSettings s = on_signal(generator, sec_len, 300, kSampleRate, 0.0, 0.0);
+  lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, 300, kSampleRate, 0.0, 0.0);
   loop_gains(s, samples_per_epoch / kSampleRate, 2);
   s.loop[3] = (s.loop[3] & 0x00FFFFFFu) | (23u << 24);
   s.sec_valid = false;
@@ -789,7 +711,7 @@ LAO_TEST(review_mode_doppler, "top-review-mode-doppler") {
   lao::SignalGenerator generator(config, codes);
 
   const unsigned chan = 16;
-  lao::ChannelSettings s = on_signal(generator, sec_len, 300, kSampleRate, 0.0, start_error);
+  lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, 300, kSampleRate, 0.0, start_error);
   loop_gains(s, samples_per_epoch / kSampleRate, 2);
   tests::load_codes(bench, chan, codes);
   model.load_codes(static_cast<int>(chan), codes.primary, codes.secondary);

@@ -1,12 +1,17 @@
 #ifndef LAO_TEST_UTIL_H
 #define LAO_TEST_UTIL_H
 
+#include <cmath>
 #include <cstdint>
 #include <vector>
 
+#include "lao_model.h"
+#include "lao_siggen.h"
 #include "lao_tb.h"
 
 namespace tests {
+
+constexpr double kTwo32 = 4294967296.0;
 
 enum Access { RW, RO, W1C, WO, W1P };
 
@@ -142,6 +147,103 @@ inline void drain_commands(tb::Bench& bench, uint8_t tag, uint64_t limit = 20000
   }
   bench.wait_for([&] { return bench.records.all_complete(); }, limit, "every completion");
   bench.records.check_all_complete();
+}
+
+// LOOP GAINS
+// Reset bandwidths (10 Hz third-order PLL, 5 Hz carrier-aided DLL, FLL removing 1/8 of the
+// frequency error) recomputed for an update of `seconds`, with a window of 2^window_log2 updates.
+inline void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_log2) {
+  const double pll_bandwidth = 10.0;
+  const double dll_bandwidth = 5.0;
+  const double w0 = pll_bandwidth / 0.7845;
+  const auto word = [](double value, double scale) {
+    return static_cast<uint32_t>(std::lround(value * scale)) & 0xFFFFu;
+  };
+  const uint32_t k1 = word(2.4 * w0 * seconds, 65536.0);
+  const uint32_t k2 = word(1.1 * w0 * w0 * seconds * seconds, 16777216.0);
+  const uint32_t k3 = word(std::pow(w0 * seconds, 3.0), kTwo32);
+  const double bt = dll_bandwidth * seconds;
+  const uint32_t c1 = word(4.0 * bt / (1.0 + 2.0 * bt), 65536.0);
+  s.loop[0] = k1 | (k2 << 16);
+  s.loop[1] = k3 | (8192u << 16);
+  s.loop[2] = c1;
+  s.loop[3] = 36003u | (window_log2 << 16) | (80u << 24);
+  s.loop[4] = 5461u | (2048u << 16);
+  s.loop[5] = 9830u | (9216u << 16);
+  s.loop[6] = 0;
+  s.loop[7] = 0;
+}
+
+// CHANNEL START FROM THE SIGNAL
+// Settings that start a channel on sample `start` with the true NCO words of the generator,
+// offset by a code error (chips, replica late when positive) and a Doppler error (Hz).
+inline lao::ChannelSettings start_on_signal(const lao::SignalGenerator& generator,
+                                            const uint8_t sec_len[4], uint64_t start,
+                                            double sample_rate, double code_error,
+                                            double doppler_error) {
+  lao::ChannelSettings s;
+  s.code_len = generator.code_len();
+  for (unsigned k = 0; k < 4; ++k) s.sec_len[k] = sec_len[k];
+  s.start = start;
+  s.sec_valid = true;
+  s.sync_en = false;
+  s.data_en = false;
+  s.n_int = 1;
+  s.n_ext = 1;
+  s.mode = 0;
+  const lao::NcoStart truth = generator.nco_start(start);
+  s.carr_phase = truth.carr_phase;
+  s.carr_freq =
+      truth.carr_freq + static_cast<int32_t>(std::lround(doppler_error / sample_rate * kTwo32));
+  s.code_rate = truth.code_rate;
+  const int64_t span = int64_t(s.code_len) << 32;
+  int64_t phase = (int64_t(truth.code_chip) << 32) + truth.code_frac -
+                  static_cast<int64_t>(std::llround(code_error * kTwo32));
+  int64_t wraps = 0;
+  while (phase < 0) {
+    phase += span;
+    --wraps;
+  }
+  while (phase >= span) {
+    phase -= span;
+    ++wraps;
+  }
+  s.code_chip = static_cast<uint16_t>(phase >> 32);
+  s.code_frac = static_cast<uint32_t>(phase);
+  for (unsigned k = 0; k < 4; ++k) {
+    const int length = s.sec_len[k];
+    s.sec_phase[k] =
+        static_cast<uint8_t>(((truth.sec_phase[k] + wraps) % length + length) % length);
+  }
+  return s;
+}
+
+// Code error of a measured phase against the truth, in chips, wrapped into half a code period.
+inline double code_error(const lao::SignalGenerator& generator, uint64_t sample, uint16_t chip,
+                         uint32_t frac) {
+  const lao::Truth truth = generator.truth(sample);
+  const double length = generator.code_len();
+  double error = chip + frac / kTwo32 - (truth.chip + truth.chip_fraction);
+  if (error > length / 2.0) error -= length;
+  if (error < -length / 2.0) error += length;
+  return error;
+}
+
+// MODEL OUTPUT OF ONE CHANNEL
+inline std::vector<lao::Dump> dumps_of(const std::vector<lao::Dump>& all, unsigned chan) {
+  std::vector<lao::Dump> out;
+  for (const auto& dump : all) {
+    if (dump.chan == static_cast<int>(chan)) out.push_back(dump);
+  }
+  return out;
+}
+
+inline std::vector<lao::Meas> meas_of(const std::vector<lao::Meas>& all, unsigned chan) {
+  std::vector<lao::Meas> out;
+  for (const auto& latch : all) {
+    if (latch.chan == static_cast<int>(chan) && latch.running) out.push_back(latch);
+  }
+  return out;
 }
 
 }  // namespace tests
