@@ -34,13 +34,22 @@ module lao_plan_cov
   input logic                          acq_cancel_valid,
   input logic                          acq_cancel_ready,
   input logic                          axis_tvalid,
-  input logic                          axis_tready
+  input logic                          axis_tready,
+  input logic                          axil_awvalid,
+  input logic                          axil_awready,
+  input logic [13:0]                   axil_awaddr,
+  input logic                          axil_wvalid,
+  input logic                          axil_wready,
+  input logic [31:0]                   axil_wdata
 );
 
   localparam int unsigned RACE_WINDOW = 4095;
   localparam int unsigned STALL_LONG  = 256;
 
   // TICK EVENTS
+  // Slews take effect on dump boundaries, which fall on code epochs, where the advance alone steps
+  // the chip index by one. A backward slew of up to one chip therefore shows as a step of 0 on a
+  // boundary tick, and as -1 only on a tick inside a dump.
   logic any_back_slew;
   logic any_fwd_slew;
   logic any_epoch_dump;
@@ -53,7 +62,7 @@ module lao_plan_cov
     any_epoch      = 1'b0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (slot.valid && tick[e].run) begin
-        any_back_slew  |= tick[e].chip_step == -3'sd1;
+        any_back_slew  |= tick[e].dump ? tick[e].chip_step == 3'sd0 : tick[e].chip_step == -3'sd1;
         any_fwd_slew   |= tick[e].chip_step == 3'sd2;
         any_epoch_dump |= tick[e].epoch && tick[e].dump;
         any_epoch      |= tick[e].epoch;
@@ -108,6 +117,59 @@ module lao_plan_cov
     end
   end
 
+  // RELEASE WRITTEN IN THE RACE
+  // AW and W of a register write may be taken in different cycles, so each is held until its
+  // partner arrives.
+  localparam logic [13:0] CH_PAGE_BASE = 14'h1000;
+  localparam logic [7:0]  CMD_OFFSET   = 8'h80;
+
+  logic              aw_held;
+  logic              w_held;
+  logic [13:0]       aw_addr_held;
+  logic [31:0]       w_data_held;
+  logic              aw_take;
+  logic              w_take;
+  logic              write_pair;
+  logic [13:0]       pair_addr;
+  logic [31:0]       pair_data;
+  logic [CHAN_W-1:0] pair_chan;
+  logic              release_pair;
+  logic              release_written;
+
+  assign aw_take      = axil_awvalid && axil_awready;
+  assign w_take       = axil_wvalid && axil_wready;
+  assign write_pair   = (aw_take || aw_held) && (w_take || w_held);
+  assign pair_addr    = aw_held ? aw_addr_held : axil_awaddr;
+  assign pair_data    = w_held ? w_data_held : axil_wdata;
+  assign pair_chan    = CHAN_W'((pair_addr - CH_PAGE_BASE) >> 8);
+  assign release_pair = write_pair && pair_addr >= CH_PAGE_BASE && pair_addr[7:0] == CMD_OFFSET &&
+                        pair_data[3:0] == OP_RELEASE && pair_chan == handoff_chan;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held         <= 1'b0;
+      w_held          <= 1'b0;
+      aw_addr_held    <= '0;
+      w_data_held     <= '0;
+      release_written <= 1'b0;
+    end else begin
+      if (write_pair) begin
+        aw_held <= aw_take && aw_held;
+        w_held  <= w_take && w_held;
+      end else begin
+        if (aw_take) aw_held <= 1'b1;
+        if (w_take) w_held <= 1'b1;
+      end
+      if (aw_take && (aw_held || !write_pair)) aw_addr_held <= axil_awaddr;
+      if (w_take && (w_held || !write_pair)) w_data_held <= axil_wdata;
+      if (acq_res_valid && acq_res_ready && acq_res.detected) begin
+        release_written <= 1'b0;
+      end else if (release_pair && handoff_window != '0) begin
+        release_written <= 1'b1;
+      end
+    end
+  end
+
   // STREAM HELD OFF
   logic [8:0] stall_count;
 
@@ -155,10 +217,12 @@ module lao_plan_cov
   cover property (@(posedge clk) disable iff (!rst_n) |(code_busy & ~code_idle));
   CP_ACQ_CANCEL:
   cover property (@(posedge clk) disable iff (!rst_n) acq_cancel_valid && acq_cancel_ready);
+  // A release evaluated while the handoff start is armed withdraws that start with a cancel. The
+  // channel never runs, so no release request reaches the NCO unit inside the window.
   CP_HANDOFF_RELEASE:
   cover property (@(posedge clk) disable iff (!rst_n)
-    handoff_window != '0 && req_valid && req_ready && req.kind == 3'(NREQ_RELEASE) &&
-    req.chan == handoff_chan);
+    handoff_window != '0 && release_written && req_valid && req_ready &&
+    req.kind == 3'(NREQ_CANCEL) && req.chan == handoff_chan);
   CP_STREAM_HELD: cover property (@(posedge clk) disable iff (!rst_n) stall_count == 9'(STALL_LONG));
 
 endmodule
@@ -196,5 +260,11 @@ bind lao_top lao_plan_cov #(
   .acq_cancel_valid(acq_ctl.cancel_valid),
   .acq_cancel_ready(acq_ctl.cancel_ready),
   .axis_tvalid     (m_axis_tvalid),
-  .axis_tready     (m_axis_tready)
+  .axis_tready     (m_axis_tready),
+  .axil_awvalid    (s_axil_awvalid),
+  .axil_awready    (s_axil_awready),
+  .axil_awaddr     (s_axil_awaddr),
+  .axil_wvalid     (s_axil_wvalid),
+  .axil_wready     (s_axil_wready),
+  .axil_wdata      (s_axil_wdata)
 );
