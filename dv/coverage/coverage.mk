@@ -25,8 +25,17 @@ cov_refresh = if [ ! -f $(1) ] || [ -n "$$(find $(3) -newer $(1) -name '*.sv' | 
     $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(2) || echo "coverage: $(2) failed"; \
   fi
 
-.PHONY: coverage
+# The default build's report checks the command cross and the test plan's cover points as well,
+# and each other shipped build is then measured on its own (below).
+.PHONY: coverage coverage-default
 coverage:
+	@status=0; \
+	for target in coverage-default coverage-builds; do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target || status=1; \
+	done; \
+	exit $$status
+
+coverage-default:
 	@[ -n "$(strip $(COV_TOP_TESTS))" ] || { echo "coverage: no top tests registered"; exit 1; }
 	@$(foreach t,$(COV_UNIT_TESTS),$(call cov_refresh,$(call cov_unit_data,$(t)),test-$(t),$(RTL_DIR)/common \
 	  $(RTL_DIR)/$(call cov_unit_dir,$(t)));)
@@ -37,3 +46,68 @@ coverage:
 	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$(call cov_unit_pass,$(t))') \
 	  $(foreach t,$(COV_TOP_TESTS),--run $(t) $(call cov_top_data,$(t)) $(call cov_top_log,$(t)) '^PASS $(t) ') \
 	  2>&1 | tee $(COV_BUILD)/report.txt
+
+# PER-BUILD COVERAGE
+# Every other shipped build runs a subset of the top tests in a cover build of its own, all builds
+# side by side. A build's figures count only the RTL points present in its own data, so code that
+# the build leaves out is not held against it. A point counts as covered when the build's runs or a
+# unit test executed it, as in the default report. The cross and the cover points are checked on the
+# default build only, because several of them need the acquisition engine or 24 channels.
+COV_BUILDS      := no_acq no_data no_vevl one_engine
+COV_BUILD_TESTS ?= top-reset top-commands top-dumps top-track
+COV_BUILD_JOBS  ?= 4
+
+cov_build_bin  = $(BUILD)/top-cov-$(1)/Vlao_top
+cov_build_run  = $(BUILD)/cov-$(1)/$(2)
+cov_build_data = $(call cov_build_run,$(1),$(2))/coverage.dat
+cov_build_log  = $(call cov_build_run,$(1),$(2))/run.log
+
+.PHONY: coverage-builds coverage-build-bins $(addprefix cov-bin-,$(COV_BUILDS)) \
+        $(addprefix coverage-,$(COV_BUILDS))
+
+coverage-builds: coverage-build-bins
+	@printf '%s\n' $(foreach b,$(COV_BUILDS),$(foreach t,$(COV_BUILD_TESTS),$(b):$(t))) | \
+	  xargs -P $(TEST_JOBS) -I{} sh -c '$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	    cov-run COV_RUN={} > /dev/null 2>&1 || echo "coverage: {} failed"'
+	@status=0; \
+	for b in $(COV_BUILDS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-$$b || status=1; \
+	done; \
+	exit $$status
+
+coverage-build-bins:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_BUILD_JOBS) \
+	  $(addprefix cov-bin-,$(COV_BUILDS))
+
+$(addprefix cov-bin-,$(COV_BUILDS)): cov-bin-%:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) TOP_TB_BUILD=$* $(call cov_build_bin,$*)
+
+# cov-run COV_RUN=BUILD:TEST runs one test on a build's cover binary, unless its data is newer than
+# the binary. A failing test is reported by the coverage report.
+COV_RUN       ?=
+cov_run_build  = $(word 1,$(subst :, ,$(COV_RUN)))
+cov_run_test   = $(word 2,$(subst :, ,$(COV_RUN)))
+
+.PHONY: cov-run
+cov-run:
+	@dir=$(call cov_build_run,$(cov_run_build),$(cov_run_test)); \
+	if [ -f $$dir/coverage.dat ] && [ $$dir/coverage.dat -nt $(call cov_build_bin,$(cov_run_build)) ]; then \
+	  exit 0; \
+	fi; \
+	rm -rf $$dir && mkdir -p $$dir && cd $$dir && \
+	timeout $(SIM_TIMEOUT) $(call cov_build_bin,$(cov_run_build)) +test=$(cov_run_test) +seed=$(TOP_SEED) \
+	  +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_TB_PLUSARGS_$(cov_run_build)) \
+	  +verilator+coverage+file+coverage.dat > run.log 2>&1
+
+define cov_build_report
+coverage-$(1):
+	mkdir -p $(COV_BUILD)-$(1)
+	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD)-$(1) --target $(COV_TARGET) \
+	  --exclusions $(COV_EXCLUSIONS) --known $$(KNOWN_ISSUES) --label $(1) \
+	  $(foreach t,$(COV_BUILD_TESTS),--scope $(call cov_build_data,$(1),$(t))) \
+	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$(call cov_unit_pass,$(t))') \
+	  $(foreach t,$(COV_BUILD_TESTS),--run $(1):$(t) $(call cov_build_data,$(1),$(t)) $(call cov_build_log,$(1),$(t)) '^PASS $(t) ') \
+	  2>&1 | tee $(COV_BUILD)-$(1)/report.txt
+endef
+
+$(foreach b,$(COV_BUILDS),$(eval $(call cov_build_report,$(b))))

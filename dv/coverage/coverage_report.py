@@ -84,7 +84,10 @@ def main():
     parser.add_argument("--root", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--plan", required=True)
+    parser.add_argument("--plan", help="test plan; its cover points and the command cross are checked")
+    parser.add_argument("--label", default="", help="build name put before every problem")
+    parser.add_argument("--scope", action="append", default=[], metavar="DATA",
+                        help="count only the RTL points present in these data files (one build)")
     parser.add_argument("--target", type=float, required=True)
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--known", help="known issues list; entries 'coverage:<problem>' do not fail")
@@ -118,6 +121,28 @@ def main():
     subprocess.run([args.tool, "--write", merged] + data_files, check=True,
                    stdout=subprocess.DEVNULL)
     points = read_points(merged)
+
+    # SCOPE
+    # A build's own data names the RTL it contains, so code that the build leaves out is not
+    # counted against it.
+    def source_key(fields):
+        return (os.path.realpath(fields.get("f", "")), fields.get("l"), fields.get("n", ""),
+                fields.get("t"), fields.get("o", ""))
+
+    scope = None
+    scope_files = set()
+    for data in args.scope:
+        if not os.path.isfile(data):
+            problems.append("scope data %s missing" % data)
+            continue
+        scope = scope if scope is not None else set()
+        for fields, _ in read_points(data):
+            if fields.get("t") in TYPES and os.path.realpath(fields.get("f", "")).startswith(rtl_dir):
+                scope.add(source_key(fields))
+                scope_files.add(os.path.relpath(os.path.realpath(fields["f"]), root))
+    if args.scope and not scope:
+        print("coverage: no RTL points in the scope data")
+        return 1
 
     # EXCLUSIONS
     exclusions = read_exclusions(args.exclusions)
@@ -168,6 +193,8 @@ def main():
             continue
         if kind not in TYPES or not path.startswith(rtl_dir):
             continue
+        if scope is not None and source_key(fields) not in scope:
+            continue
         if excluded(fields, kind, count):
             continue
         unit = os.path.relpath(path, rtl_dir).split(os.sep)[0]
@@ -204,6 +231,11 @@ def main():
 
     print("\nexclusions:")
     for entry in exclusions:
+        if scope is not None and entry["type"] != "cross" and entry["file"] not in scope_files:
+            print("  %-32s %-6s not in this build" % (entry["file"], entry["type"]))
+            continue
+        if entry["type"] == "cross" and not args.plan:
+            continue
         print("  %-32s %-6s %4d points  %s" % (entry["file"], entry["type"], entry["matched"],
                                                entry["reason"]))
         if entry["matched"] == 0:
@@ -215,32 +247,33 @@ def main():
             problems.append("exclusion %s matches lines %s, it must name one line"
                             % (entry["where"], sorted(entry["lines"])))
 
-    # COMMAND CROSS
-    missed = [name for name, count in cross_bins.items() if count == 0]
-    print("\ncommand cross: %d of %d bins hit" % (len(cross_bins) - len(missed), len(cross_bins)))
-    for name in missed:
-        print("  missed %s" % name)
-    if not cross_bins:
-        problems.append("no command cross bins in the coverage data")
-    elif missed:
-        problems.append("command cross: %d bins missed" % len(missed))
+    if args.plan:
+        # COMMAND CROSS
+        missed = [name for name, count in cross_bins.items() if count == 0]
+        print("\ncommand cross: %d of %d bins hit" % (len(cross_bins) - len(missed), len(cross_bins)))
+        for name in missed:
+            print("  missed %s" % name)
+        if not cross_bins:
+            problems.append("no command cross bins in the coverage data")
+        elif missed:
+            problems.append("command cross: %d bins missed" % len(missed))
 
-    # TEST PLAN COVER POINTS
-    with open(args.plan) as plan:
-        planned = sorted(set(re.findall(r"\bCP_[A-Z0-9_]+\b", plan.read())))
-    if not planned:
-        problems.append("no cover points found in the test plan")
-    print("\ntest plan cover points:")
-    for name in planned:
-        if name not in cover_points:
-            state = "absent"
-        elif cover_points[name] == 0:
-            state = "not hit"
-        else:
-            state = "hit %d" % cover_points[name]
-        print("  %-24s %s" % (name, state))
-        if not state.startswith("hit"):
-            problems.append("cover point %s %s" % (name, state))
+        # TEST PLAN COVER POINTS
+        with open(args.plan) as plan:
+            planned = sorted(set(re.findall(r"\bCP_[A-Z0-9_]+\b", plan.read())))
+        if not planned:
+            problems.append("no cover points found in the test plan")
+        print("\ntest plan cover points:")
+        for name in planned:
+            if name not in cover_points:
+                state = "absent"
+            elif cover_points[name] == 0:
+                state = "not hit"
+            else:
+                state = "hit %d" % cover_points[name]
+            print("  %-24s %s" % (name, state))
+            if not state.startswith("hit"):
+                problems.append("cover point %s %s" % (name, state))
 
     # KNOWN ISSUES
     # A problem listed in the known issues file is printed with its reason and does not fail.
@@ -251,6 +284,8 @@ def main():
                 if line.startswith("coverage:") and "\t" in line:
                     key, reason = line.rstrip("\n").split("\t", 1)
                     known[key[len("coverage:"):]] = reason
+    if args.label:
+        problems = ["%s: %s" % (args.label, problem) for problem in problems]
     problems_all = list(problems)
     for problem in [p for p in problems if p in known]:
         print("known issue, %s: %s" % (problem, known[problem]))

@@ -1,5 +1,8 @@
 #include "lao_tb_records.h"
 
+#include <cstdio>
+#include <string>
+
 #include "lao_tb.h"
 
 namespace tb {
@@ -293,6 +296,110 @@ void RecordChecker::check_all_complete() {
     }
     commands_[chan].clear();
   }
+}
+
+// MEASUREMENT STATUS
+
+unsigned RecordChecker::check_meas_status(unsigned chan, const std::vector<lao::Dump>& dumps,
+                                          const std::vector<lao::Report>& reports,
+                                          const std::map<unsigned, uint8_t>& mode_by_gen,
+                                          uint64_t report_lag) {
+  struct Timed {
+    uint8_t gen;
+    lao::ReportKind kind;
+    uint32_t value;
+    uint64_t end;  // sample after the last one of the dump behind the report
+  };
+  std::vector<Timed> timed;
+  for (const auto& report : reports) {
+    if (report.chan != static_cast<int>(chan)) continue;
+    if (report.kind != lao::REPORT_LOCK && report.kind != lao::REPORT_LOSS &&
+        report.kind != lao::REPORT_CN0) {
+      continue;
+    }
+    const lao::Dump* dump = nullptr;
+    for (const auto& candidate : dumps) {
+      if (candidate.chan == report.chan && candidate.gen == report.gen &&
+          candidate.time == report.time) {
+        dump = &candidate;
+        break;
+      }
+    }
+    if (!dump) {
+      bench_.check(false, "channel %u report of kind %d at %llu has no model dump", chan,
+                   report.kind, static_cast<unsigned long long>(report.time));
+      continue;
+    }
+    timed.push_back({report.gen, report.kind, report.value, dump->time + dump->count});
+  }
+
+  struct Status {
+    bool cn0_known;
+    uint16_t cn0;
+    uint8_t state;
+  };
+  unsigned checked = 0;
+  for (const auto& record : meas[chan]) {
+    const unsigned gen = record.header.gen;
+    const auto mode = mode_by_gen.find(gen);
+    bench_.check(mode != mode_by_gen.end() && record.mode == mode->second,
+                 "channel %u measurement at %llu: mode %u, generation %u commanded %d", chan,
+                 static_cast<unsigned long long>(record.time), record.mode, gen,
+                 mode == mode_by_gen.end() ? -1 : mode->second);
+
+    // The C/N0 before the generation's first estimate is not specified. The value left by an
+    // earlier generation and the reset value 0 are both taken.
+    uint16_t carried = 0;
+    for (const auto& report : timed) {
+      if (report.gen < gen && report.kind == lao::REPORT_CN0) carried = static_cast<uint16_t>(report.value);
+    }
+
+    Status status{false, 0, LAO_PULL_IN};
+    std::vector<Status> candidates;
+    bool matched = false;
+    auto consider = [&](const Status& candidate) {
+      candidates.push_back(candidate);
+      const bool cn0_ok = candidate.cn0_known
+                              ? record.cn0 == candidate.cn0
+                              : (record.cn0 == carried || record.cn0 == 0);
+      matched = matched || (cn0_ok && record.state == candidate.state);
+    };
+    const uint64_t early = record.time > report_lag ? record.time - report_lag : 0;
+    bool open = true;
+    for (const auto& report : timed) {
+      if (report.gen != gen) continue;
+      if (report.end > early && open) {
+        consider(status);
+        open = false;
+      }
+      if (report.end > record.time + report_lag) break;
+      if (report.kind == lao::REPORT_CN0) {
+        status.cn0_known = true;
+        status.cn0 = static_cast<uint16_t>(report.value);
+      } else {
+        status.state = report.kind == lao::REPORT_LOCK ? LAO_TRACKING : LAO_PULL_IN;
+      }
+      if (!open) consider(status);
+    }
+    if (open) consider(status);
+
+    if (!matched) {
+      std::string seen;
+      for (const auto& candidate : candidates) {
+        char text[48];
+        std::snprintf(text, sizeof text, " (%s%u, %u)", candidate.cn0_known ? "" : "carried ",
+                      candidate.cn0_known ? candidate.cn0 : carried, candidate.state);
+        seen += text;
+      }
+      bench_.check(false,
+                   "channel %u measurement at %llu generation %u: C/N0 %u state %u, model "
+                   "(C/N0, state) one of%s",
+                   chan, static_cast<unsigned long long>(record.time), gen, record.cn0,
+                   record.state, seen.c_str());
+    }
+    ++checked;
+  }
+  return checked;
 }
 
 }  // namespace tb

@@ -4,8 +4,10 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <vector>
 
+#include "lao_model.h"
 #include "lao_tb_agents.h"
 
 namespace tb {
@@ -117,6 +119,15 @@ class RecordChecker {
   bool all_complete();
   unsigned pending(unsigned chan) const { return static_cast<unsigned>(commands_[chan].size()); }
   void check_all_complete();
+
+  // Checks the C/N0, state and mode fields of a channel's measurement records against the loop
+  // model's reports and the mode commanded for each generation, and returns the records checked.
+  // A report reaches control a while after its dump ends, so a record may show the status from
+  // before or after any report whose dump ended within `report_lag` samples of its sample.
+  unsigned check_meas_status(unsigned chan, const std::vector<lao::Dump>& dumps,
+                             const std::vector<lao::Report>& reports,
+                             const std::map<unsigned, uint8_t>& mode_by_gen,
+                             uint64_t report_lag = 4096);
 
   uint64_t stream_busy_cycles = 0;  // cycles with tvalid high, kept by the bench
   unsigned evaluation_bound = 64;

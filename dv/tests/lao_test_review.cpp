@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdlib>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -101,11 +102,29 @@ lao::ChannelSettings quiet_settings(uint32_t code_len, uint64_t start, unsigned 
 
 double doppler_hz(int32_t carr_freq, double sample_rate) { return carr_freq / kTwo32 * sample_rate; }
 
+// Reports of the loop processor for channels run open loop, from the model's dumps. The loop
+// processor still runs with zero gains, so its lock detectors and C/N0 estimate do too.
+std::vector<lao::Report> open_loop_reports(Bench& bench, const std::vector<lao::Dump>& dumps,
+                                           const std::map<unsigned, lao::ChannelSettings>& settings,
+                                           const std::map<unsigned, lao::ChannelCodes>& codes) {
+  lao::LoopModel loop(bench.build.data_taps);
+  std::vector<lao::Report> reports;
+  for (const auto& dump : dumps) {
+    const unsigned chan = static_cast<unsigned>(dump.chan);
+    if (!settings.count(chan) || !codes.count(chan)) continue;
+    const auto out = loop.process(dump, settings.at(chan), codes.at(chan).secondary);
+    reports.insert(reports.end(), out.reports.begin(), out.reports.end());
+  }
+  return reports;
+}
+
 // Compares the dumps, measurements and events of one channel with the closed-loop model.
 void compare_closed_loop(Bench& bench, unsigned chan, const std::vector<lao::Dump>& dumps,
-                         const std::vector<lao::Meas>& meas, const std::vector<lao::Report>& reports) {
+                         const std::vector<lao::Meas>& meas, const std::vector<lao::Report>& reports,
+                         const std::map<unsigned, uint8_t>& modes) {
   tests::compare_dumps(bench, chan, dumps_of(dumps, chan));
   tests::compare_meas(bench, chan, meas_of(meas, chan));
+  bench.records.check_meas_status(chan, dumps, reports, modes);
   for (const auto kind : {lao::REPORT_SYNC, lao::REPORT_SIDE}) {
     const unsigned event = kind == lao::REPORT_SYNC ? LAO_EVT_SYNC : LAO_EVT_SIDE_PEAK;
     std::vector<uint32_t> expected;
@@ -235,7 +254,7 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
       bench.check(std::abs(mean) >= static_cast<int32_t>(spth) && rounded == 0,
                   "channel %u: window mean %d does not show the narrow case", chan, mean);
     }
-    compare_closed_loop(bench, chan, dumps, meas, reports);
+    compare_closed_loop(bench, chan, dumps, meas, reports, {{1, 0}});
   }
   bench.check(bench.read(LAO_LATE_CHANNELS) == 0, "late updates");
   clear_records(bench);
@@ -419,7 +438,7 @@ LAO_TEST(review_sync, "top-review-sync") {
   bench.note("%zu dumps, %zu with the secondary wipe, %zu of four epochs", got.size(), wiped, long_dumps);
   bench.check(long_dumps >= 2, "only %zu four-epoch dumps after the sync", long_dumps);
   bench.check(bench.read(LAO_LATE_CHANNELS) == 0, "late updates during the sync search");
-  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports());
+  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports(), {{1, 0}});
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -608,6 +627,8 @@ LAO_TEST(review_cycles, "top-review-cycles") {
   const int32_t retuned = -0x2468ACE;
   const uint8_t sec_len[4] = {20, 100, 4, 100};
   std::vector<lao::ChannelSettings> settings;
+  std::map<unsigned, lao::ChannelSettings> settings_by_chan;
+  std::map<unsigned, lao::ChannelCodes> codes_by_chan;
   for (size_t n = 0; n < channels.size(); ++n) {
     lao::ChannelSettings s = quiet_settings(code_len, 200 + 11 * n, epoch_samples);
     s.carr_freq = frequencies[n];
@@ -620,6 +641,8 @@ LAO_TEST(review_cycles, "top-review-cycles") {
     bench.command(channels[n], LAO_OP_TRACK_JOINT, static_cast<uint8_t>(0x60 + n), Expect::superseded());
     model.start(static_cast<int>(channels[n]), s);
     settings.push_back(s);
+    settings_by_chan[channels[n]] = s;
+    codes_by_chan[channels[n]] = codes;
   }
 
   const std::vector<uint64_t> strobes = {3001, 9000, 17117, 26000, 38005, 51234, 60000};
@@ -676,7 +699,13 @@ LAO_TEST(review_cycles, "top-review-cycles") {
               static_cast<unsigned long long>(commit));
 
   const auto meas = model.take_meas();
-  for (unsigned chan : channels) tests::compare_meas(bench, chan, meas_of(meas, chan));
+  const auto dumps = model.take_dumps();
+  const auto reports = open_loop_reports(bench, dumps, settings_by_chan, codes_by_chan);
+  for (unsigned chan : channels) {
+    tests::compare_meas(bench, chan, meas_of(meas, chan));
+    // the retune keeps the mode and makes generation 2
+    bench.records.check_meas_status(chan, dumps, reports, {{1, 0}, {2, 0}});
+  }
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -752,7 +781,9 @@ LAO_TEST(review_mode_doppler, "top-review-mode-doppler") {
                 "dump %u after the mode change is %.1f Hz off the signal", after, error_hz);
   }
   bench.check(after >= 8, "only %u dumps after the mode change", after);
-  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports());
+  // generation 1 tracks joint, the mode change to E5a makes generation 2
+  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports(),
+                      {{1, 0}, {2, 1}});
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -774,6 +805,8 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
 
   const uint8_t sec_len[4] = {20, 100, 4, 100};
   const std::vector<unsigned> channels = {0, 1, 2, 10, 23};
+  std::map<unsigned, lao::ChannelSettings> settings_by_chan;
+  std::map<unsigned, lao::ChannelCodes> codes_by_chan;
   for (size_t n = 0; n < channels.size(); ++n) {
     lao::ChannelSettings s = quiet_settings(130, 200 + 3 * n, 4300);
     s.carr_freq = 0x01234567 * static_cast<int32_t>(n + 1);
@@ -784,6 +817,8 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
     bench.write_ok(LAO_CH_BASE(channels[n]) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
     bench.command(channels[n], LAO_OP_TRACK_JOINT, static_cast<uint8_t>(0x60 + n), Expect::superseded());
     model.start(static_cast<int>(channels[n]), s);
+    settings_by_chan[channels[n]] = s;
+    codes_by_chan[channels[n]] = codes;
   }
 
   // Pairs closer than the measurement holdoff of 1,024 samples keep only their first strobe, and the
@@ -801,11 +836,14 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
               bench.read(LAO_MEAS_COUNT), model.meas_count());
   bench.check(bench.read(LAO_DROP_MEAS) == 0, "%u measurement records dropped", bench.read(LAO_DROP_MEAS));
   const auto meas = model.take_meas();
+  const auto dumps = model.take_dumps();
+  const auto reports = open_loop_reports(bench, dumps, settings_by_chan, codes_by_chan);
   for (unsigned chan : channels) {
     std::string times;
     for (const auto& record : bench.records.meas[chan]) times += " " + std::to_string(record.time);
     bench.note("channel %u measurement times:%s", chan, times.c_str());
     tests::compare_meas(bench, chan, meas_of(meas, chan));
+    bench.records.check_meas_status(chan, dumps, reports, {{1, 0}});
   }
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
