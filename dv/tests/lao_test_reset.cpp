@@ -245,6 +245,8 @@ void check_first_access(Bench& bench, const FirstAccess& access, const SamplePat
   const uint32_t marks = bench.read(LAO_MEAS_COUNT);
   bench.check(marks == pattern.marks, "MEAS_COUNT %u after the first edges, %u strobe edges from E2",
               marks, pattern.marks);
+  const uint32_t status = bench.read(LAO_IRQ_STATUS) & ~LAO_IRQ_MEAS_DONE;
+  bench.check(status == 0, "IRQ_STATUS 0x%03x after the first edges", status);
   bench.check(bench.samples.sent == pattern.samples, "driver counted %llu samples, %u expected",
               static_cast<unsigned long long>(bench.samples.sent), pattern.samples);
 
@@ -319,7 +321,8 @@ void reset_under_traffic(Bench& bench, unsigned round, unsigned traffic) {
                 "a response, record or interrupt after reset with nothing requested");
   }
   check_reset_values(bench, "after reset in traffic",
-                     {LAO_TIME_LO, LAO_TIME_HI, LAO_TIME_LOAD_LO, LAO_MEAS_COUNT, LAO_DC_EST});
+                     {LAO_TIME_LO, LAO_TIME_HI, LAO_TIME_LOAD_LO, LAO_MEAS_COUNT, LAO_DC_EST,
+                      LAO_IRQ_STATUS});
 }
 
 // RECORDS AT RESET
