@@ -111,7 +111,8 @@ def main():
         else:
             with open(log, errors="replace") as text:
                 if not any(re.search(pattern, line) for line in text):
-                    problems.append("run %s: test did not pass (%s)" % (name, log))
+                    print("run %s did not pass, see %s" % (name, log))
+                    problems.append("run %s: test did not pass" % name)
         data_files.append(data)
     if not data_files:
         print("coverage: no coverage data found")
