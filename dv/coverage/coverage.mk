@@ -53,9 +53,12 @@ coverage-default:
 # the build leaves out is not held against it. A point counts as covered when the build's runs or a
 # unit test executed it, as in the default report. The cross and the cover points are checked on the
 # default build only, because several of them need the acquisition engine or 24 channels.
+# The top tests other than top-reset address channels beyond the three of the one-engine build, so
+# that build runs top-reset alone.
 COV_BUILDS      := no_acq no_data no_vevl one_engine
 COV_BUILD_TESTS ?= top-reset top-commands top-dumps top-track
 COV_BUILD_JOBS  ?= 4
+cov_build_tests = $(if $(filter one_engine,$(1)),top-reset,$(COV_BUILD_TESTS))
 
 cov_build_bin  = $(BUILD)/top-cov-$(1)/Vlao_top
 cov_build_run  = $(BUILD)/cov-$(1)/$(2)
@@ -66,7 +69,7 @@ cov_build_log  = $(call cov_build_run,$(1),$(2))/run.log
         $(addprefix coverage-,$(COV_BUILDS))
 
 coverage-builds: coverage-build-bins
-	@printf '%s\n' $(foreach b,$(COV_BUILDS),$(foreach t,$(COV_BUILD_TESTS),$(b):$(t))) | \
+	@printf '%s\n' $(foreach b,$(COV_BUILDS),$(foreach t,$(call cov_build_tests,$(b)),$(b):$(t))) | \
 	  xargs -P $(TEST_JOBS) -I{} sh -c '$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	    cov-run COV_RUN={} > /dev/null 2>&1 || echo "coverage: {} failed"'
 	@status=0; \
@@ -104,9 +107,9 @@ coverage-$(1):
 	mkdir -p $(COV_BUILD)-$(1)
 	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD)-$(1) --target $(COV_TARGET) \
 	  --exclusions $(COV_EXCLUSIONS) --known $$(KNOWN_ISSUES) --label $(1) \
-	  $(foreach t,$(COV_BUILD_TESTS),--scope $(call cov_build_data,$(1),$(t))) \
+	  $(foreach t,$(call cov_build_tests,$(1)),--scope $(call cov_build_data,$(1),$(t))) \
 	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$(call cov_unit_pass,$(t))') \
-	  $(foreach t,$(COV_BUILD_TESTS),--run $(1):$(t) $(call cov_build_data,$(1),$(t)) $(call cov_build_log,$(1),$(t)) '^PASS $(t) ') \
+	  $(foreach t,$(call cov_build_tests,$(1)),--run $(1):$(t) $(call cov_build_data,$(1),$(t)) $(call cov_build_log,$(1),$(t)) '^PASS $(t) ') \
 	  2>&1 | tee $(COV_BUILD)-$(1)/report.txt
 endef
 

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <memory>
 #include <set>
 #include <vector>
@@ -110,9 +111,10 @@ void check_unmapped(Bench& bench) {
 }
 
 void check_interrupt(Bench& bench) {
+  const unsigned chan = std::min(3u, bench.build.channels() - 1);
   bench.write_ok(LAO_IRQ_ENABLE, LAO_IRQ_COMPLETION);
   bench.check(!bench.dut->irq, "irq high with no status set");
-  bench.command(3, 0, 0x51, Expect::rejected(LAO_RSN_RESERVED));
+  bench.command(chan, 0, 0x51, Expect::rejected(LAO_RSN_RESERVED));
   bench.wait_for([&] { return bench.records.all_complete(); }, 2000, "reserved-opcode completion");
   bench.run(4);
   bench.check(bench.dut->irq, "irq low after a completion with the completion bit enabled");
@@ -121,12 +123,12 @@ void check_interrupt(Bench& bench) {
   bench.run(4);
   bench.check(!bench.dut->irq, "irq high after the status bit was cleared");
   bench.check(!(bench.read(LAO_IRQ_STATUS) & LAO_IRQ_COMPLETION), "completion bit not cleared");
-  const uint32_t last = bench.read(LAO_CH_BASE(3) + LAO_CH_LAST_STATUS);
+  const uint32_t last = bench.read(LAO_CH_BASE(chan) + LAO_CH_LAST_STATUS);
   bench.check(LAO_LAST_TAG(last) == 0x51 && LAO_LAST_OPCODE(last) == 0 &&
                   LAO_LAST_COMPLETION(last) == LAO_REJECTED &&
                   LAO_LAST_REASON(last) == LAO_RSN_RESERVED,
               "LAST_STATUS 0x%08x after a reserved opcode", last);
-  bench.check(bench.read(LAO_CH_BASE(3) + LAO_CH_CPL_COUNT) == 1, "CPL_COUNT after one completion");
+  bench.check(bench.read(LAO_CH_BASE(chan) + LAO_CH_CPL_COUNT) == 1, "CPL_COUNT after one completion");
   bench.write_ok(LAO_IRQ_ENABLE, 0);
 }
 
