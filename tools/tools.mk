@@ -40,9 +40,20 @@ MACRO_STUBS ?= $(wildcard $(RTL_DIR)/macros/*.sv)
 ELAB_FLAGS  ?= --rules chip --no-latches $(addprefix --ours ,$(MACRO_STUBS)) \
   $(if $(MACRO_STUBS),--empty-blackboxes)
 
+# The lint checks drivers before constants are propagated, so a register that is never loaded in one
+# build (its only load gated by a tied-off input) passes it. The reference writer reports such a net as
+# undriven after elaboration, and any undriven finding fails the step.
+ELAB_REF_FLAGS ?= $(addprefix --blackbox ,$(basename $(notdir $(MACRO_STUBS)))) \
+  $(if $(MACRO_STUBS),--empty-blackboxes)
+
 # elab_lint(BUILD_DIR,FILELIST,PARAM_ARGS[,TOP]), TOP defaults to lao_top, FILELIST read with -F
 elab_lint = (mkdir -p $(1) && cd $(1) && \
-  $(GATESYN) lint --top $(if $(4),$(4),lao_top) $(ELAB_FLAGS) $(3) -F $(2) 2>&1 | tee elab.log)
+  $(GATESYN) lint --top $(if $(4),$(4),lao_top) $(ELAB_FLAGS) $(3) -F $(2) 2>&1 | tee elab.log && \
+  $(GATESYN) ref --top $(if $(4),$(4),lao_top) $(ELAB_REF_FLAGS) $(3) -o elab_ref.v \
+    --findings elab_ref.found -F $(2) $(MACRO_STUBS) > elab_ref.log 2>&1 && \
+  [ -s elab_ref.found ] && \
+  { ! grep -E '^undriven ' elab_ref.found > elab_undriven.txt || \
+    { { echo "undriven nets after elaboration:"; cat elab_undriven.txt; } | tee -a elab.log; false; }; })
 
 # PRESENCE CHECK
 REQUIRED_TOOLS := $(VERILATOR) slang $(POPPY) $(GATESYN)
