@@ -23,14 +23,19 @@ MISSING_UNITS = $(foreach u,$(ALL_UNITS),$(if $(wildcard $(RTL_DIR)/$(u)/$(u).f)
 # wrapper tops and parameter sets checked for the common unit
 COMMON_TOPS := lao_fifo:-GDEPTH=4:-GWIDTH=10 lao_fifo:-GDEPTH=1024:-GWIDTH=16 \
                lao_ram_sp:-GDEPTH=256:-GWIDTH=256 lao_ram_sp:-GDEPTH=64:-GWIDTH=32 \
-               lao_ram_1r1w:-GDEPTH=512:-GWIDTH=32
+               lao_ram_1r1w:-GDEPTH=512:-GWIDTH=32 lao_ram_1r1w:-GDEPTH=32:-GWIDTH=1866 \
+               lao_ram_1r1w:-GDEPTH=48:-GWIDTH=341 lao_ram_sp:-GDEPTH=1000:-GWIDTH=77
 
 LINT_WAIVERS      := $(ROOT)/lint/waivers.vlt
 UNIT_LINT_WAIVERS := $(ROOT)/lint/unit_waivers.vlt
 VERILATOR_LINT    := $(VERILATOR) --lint-only -Wall
 SLANG_LINT        := slang --allow-toplevel-iface-ports
 
-unit_files = -F $(RTL_DIR)/common/common.f $(if $(filter common,$(1)),,-F $(RTL_DIR)/$(1)/$(1).f)
+# Lint reads the macro pin lists as empty boxes. Simulation reads the macro models of dv/macros.
+MACRO_PINS = $(wildcard $(RTL_DIR)/macros/*.sv)
+SIM_MACROS = -F $(ROOT)/dv/macros/macros.f
+
+unit_files = $(MACRO_PINS) -F $(RTL_DIR)/common/common.f $(if $(filter common,$(1)),,-F $(RTL_DIR)/$(1)/$(1).f)
 
 # TESTS
 # Each dv/**/test.mk appends to TESTS and defines test-NAME.
@@ -67,8 +72,8 @@ lint-units:
 	  else \
 	    [ -f $(RTL_DIR)/$$u/$$u.f ] || { echo "lint: rtl/$$u/$$u.f is missing"; exit 1; }; \
 	    echo "lint lao_$$u"; \
-	    $(VERILATOR_LINT) $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/$$u/$$u.f --top-module lao_$$u; \
-	    $(SLANG_LINT) -q -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/$$u/$$u.f --top lao_$$u; \
+	    $(VERILATOR_LINT) $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) $(MACRO_PINS) -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/$$u/$$u.f --top-module lao_$$u; \
+	    $(SLANG_LINT) -q $(MACRO_PINS) -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/$$u/$$u.f --top lao_$$u; \
 	  fi; \
 	done
 
@@ -76,8 +81,8 @@ lint-top: check-units
 	@for b in $(BUILDS); do \
 	  echo "lint build $$b"; \
 	  $(VERILATOR_LINT) $(LINT_WAIVERS) $$(ls $(ROOT)/lint/build_$$b.vlt 2>/dev/null) \
-	    -F $(RTL_DIR)/builds/$$b.f --top-module lao_top; \
-	  $(SLANG_LINT) -q -F $(RTL_DIR)/builds/$$b.f --top lao_top; \
+	    $(MACRO_PINS) -F $(RTL_DIR)/builds/$$b.f --top-module lao_top; \
+	  $(SLANG_LINT) -q $(MACRO_PINS) -F $(RTL_DIR)/builds/$$b.f --top lao_top; \
 	done
 
 check-units:

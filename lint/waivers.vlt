@@ -27,3 +27,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/lao_nco_ctl_if.sv" -match "*'running'*"
 
 // The dump buffer write strobes are read only by the bound checker that counts dumps.
 lint_off -rule UNUSEDSIGNAL -file "*lao_corr.sv" -match "*buf_write*"
+
+// The RAM macro table is read only by units whose arrays pass the flop limit.
+lint_off -rule UNUSEDPARAM -file "*lao_ram_pkg.sv"
+
+// The macro pin lists are empty boxes that stand in for the PDK's RAM macros.
+lint_off -rule UNUSEDSIGNAL -file "*macros/fake*"
+lint_off -rule UNDRIVEN -file "*macros/fake*"

@@ -1,6 +1,7 @@
 # SYNTHESIS, LAYOUT AND EQUIVALENCE
 # Included by the top Makefile. Nothing here runs in the per-landing CI.
 include $(ROOT)/tools/flow.mk
+include $(ROOT)/syn/ram_macros.mk
 
 SYN_ROOT  := $(ROOT)/syn
 SYN_BUILD := $(BUILD)/syn
@@ -14,12 +15,12 @@ SYN_CELL_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYN_MACRO_LIBS := $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib
+SYN_MACRO_LIBS := $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 SYN_LIBS       := $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Functional models of the cells and the macro for gate-level simulation
-GATE_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/fakeram7_256x256.v
+# Functional models of the cells, and our own models of the macros, for gate-level simulation
+GATE_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) -F $(ROOT)/dv/macros/macros.f
 
 SYN_UNITS ?= intake nco rep corr trk acq ctl
 
@@ -45,7 +46,7 @@ synth-%:
 	@$(foreach list,$(call block_lists,$*),[ -f $(list) ] || { echo "$(list) is missing"; exit 1; };)
 	@echo "synthesis of $* ($(call block_top,$*))"
 	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_SDC))
-	@$(call syn_figures,$(SYN_BUILD)/$*) | tee $(SYN_BUILD)/$*/figures.txt
+	@$(call syn_figures,$(SYN_BUILD)/$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/$*/figures.txt
 	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
 
 # Each unit is built on its own with the top-level constraints, and its figures are collected in

@@ -27,6 +27,7 @@ ACCEPT_CFLAGS := -CFLAGS "-std=c++17 -O2 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/
                  -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ACCEPT_DIR)"
 ACCEPT_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 ACCEPT_DEPS   := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv $(ROOT)/dv/bind/*.sv \
+                   $(ROOT)/dv/macros/* \
                    $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/* $(ROOT)/dv/gen/* \
                    $(ACCEPT_DIR)/*.cpp $(ACCEPT_DIR)/*.h $(ROOT)/sw/lao_regs.h)
 
@@ -36,7 +37,7 @@ define accept_harness
 $(call accept_tb,$(1)): $(ACCEPT_DEPS)
 	rm -rf $(BUILD)/accept/tb-$(1)
 	$$(call sim_cpp_build,$(BUILD)/accept/tb-$(1),lao_top,$(ACCEPT_VFLAGS) $(ACCEPT_CFLAGS) \
-	  -F $(RTL_DIR)/builds/$(1).f $(DV_BIND) $(ACCEPT_CPP) $(ACCEPT_MODEL))
+	  $(SIM_MACROS) -F $(RTL_DIR)/builds/$(1).f $(DV_BIND) $(ACCEPT_CPP) $(ACCEPT_MODEL))
 endef
 $(foreach b,$(ACCEPT_BUILDS),$(eval $(call accept_harness,$(b))))
 

@@ -158,4 +158,6 @@ module lao_ctl_cmdq_fv
 
 endmodule
 
-bind lao_ram_1r1w lao_fv_peek #(.WIDTH(WIDTH)) u_peek (.word(mem[lao_ctl_cmdq_fv.tracked_addr]));
+bind lao_ram_1r1w lao_fv_peek #(
+    .WIDTH(WIDTH)
+) u_peek (.word(g_array.mem[lao_ctl_cmdq_fv.tracked_addr]));

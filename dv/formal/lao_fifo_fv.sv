@@ -219,7 +219,9 @@ module lao_fifo_fv #(
 endmodule
 
 `ifdef FIFO_RAM
-bind lao_ram_1r1w lao_fv_peek #(.WIDTH(WIDTH)) u_peek (.word(mem[lao_fifo_fv.tracked_addr]));
+bind lao_ram_1r1w lao_fv_peek #(
+    .WIDTH(WIDTH)
+) u_peek (.word(g_array.mem[lao_fifo_fv.tracked_addr]));
 
 bind lao_fifo lao_fv_peek #(
     .WIDTH(WIDTH)

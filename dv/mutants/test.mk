@@ -34,7 +34,7 @@ test-ctl-mut:
 TESTS += ctl-extra acq-extra
 
 CTL_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
-                     $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
+                     $(SIM_MACROS) $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
                      $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl_extra.sv
 
 .PHONY: test-ctl-extra test-ctl-extra-mut
@@ -53,7 +53,7 @@ test-ctl-extra-mut:
 	$(call mutant_run,ctl-extra-mut,$(CTL_EXTRA_SOURCES),tb_ctl_extra,lao_ctl,^PASS)
 
 ACQ_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
-                     $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
+                     $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
                      $(ROOT)/dv/unit/acq/tb_acq_extra.sv
 
 .PHONY: test-acq-extra test-acq-extra-mut

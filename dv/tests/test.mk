@@ -12,7 +12,7 @@ TOP_TB_PLUSARGS_no_data    := +data_taps=0
 TOP_TB_PLUSARGS_no_vevl    := +vevl_taps=0
 TOP_TB_PLUSARGS_one_engine := +engines=1
 
-TOP_TB_RTL    ?= -F $(RTL_DIR)/builds/$(TOP_TB_BUILD).f $(DV_BIND)
+TOP_TB_RTL    ?= $(SIM_MACROS) -F $(RTL_DIR)/builds/$(TOP_TB_BUILD).f $(DV_BIND)
 TOP_TB_CPP    := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/tests/*.cpp)
 TOP_TB_MODEL  := $(ROOT)/dv/model/lao_model.cpp $(ROOT)/dv/model/lao_loop_model.cpp \
                  $(ROOT)/dv/gen/lao_codes.cpp $(ROOT)/dv/gen/lao_siggen.cpp
@@ -21,6 +21,7 @@ TOP_TB_CFLAGS := -CFLAGS "-std=c++17 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/t
 TOP_TB_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 TOP_TB_ARGS    = $(TOP_TB_VFLAGS) $(TOP_TB_CFLAGS) $(TOP_TB_RTL) $(TOP_TB_CPP) $(TOP_TB_MODEL)
 TOP_TB_DEPS   := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv $(ROOT)/dv/bind/*.sv \
+                   $(ROOT)/dv/macros/* \
                    $(ROOT)/dv/tb/* $(ROOT)/dv/tests/* $(ROOT)/dv/model/* $(ROOT)/dv/gen/* \
                    $(ROOT)/sw/lao_regs.h)
 

@@ -16,6 +16,9 @@ lao_sec_rd_if.sv
 lao_slot_if.sv
 lao_upd_if.sv
 lao_reset.sv
+lao_ram_pkg.sv
+lao_ram_sp_tiles.sv
 lao_ram_sp.sv
+lao_ram_1r1w_tiles.sv
 lao_ram_1r1w.sv
 lao_fifo.sv

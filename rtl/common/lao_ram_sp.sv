@@ -1,36 +1,53 @@
-// Single-port RAM with a one-cycle read, mapped to a PDK macro where one fits.
+// Single-port RAM with a one-cycle read, tiled from PDK macros above the flop limit.
 module lao_ram_sp #(
-  parameter  int unsigned DEPTH  = 256,
-  parameter  int unsigned WIDTH  = 256,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 256,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              en,
-  input  logic              we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [ WIDTH-1:0] wdata,
-  output logic [ WIDTH-1:0] rdata
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
-  // MACRO SELECTION
-`ifdef SYNTHESIS
-  localparam bit USE_MACRO = (DEPTH == 256) && (WIDTH == 256);
-`else
-  localparam bit USE_MACRO = 1'b0;
-`endif
+  // STORAGE
+  // Not reset, so unwritten words read as X or as the random start state. A read happens on en
+  // without we, and rdata holds its word in every other cycle.
+  localparam bit USE_MACRO = (DEPTH * WIDTH) > lao_ram_pkg::FLOP_BITS;
 
   if (USE_MACRO) begin : g_macro
-    fakeram7_256x256 u_macro (
-      .clk    (clk),
-      .ce_in  (en),
-      .we_in  (we),
-      .addr_in(addr),
-      .wd_in  (wdata),
-      .rd_out (rdata)
+
+    // The macro output is undefined after an idle cycle and after a write, so the last word read
+    // is kept beside it.
+    logic             read_q;
+    logic [WIDTH-1:0] tile_rdata;
+    logic [WIDTH-1:0] held;
+
+    lao_ram_sp_tiles #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tiles (
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(tile_rdata)
     );
+
+    always_ff @(posedge clk) begin
+      read_q <= en && !we;
+      if (read_q) begin
+        held <= tile_rdata;
+      end
+    end
+
+    assign rdata = read_q ? tile_rdata : held;
+
   end else begin : g_array
 
-    // The array is never reset, so unwritten words read as X or as the random start state.
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -42,6 +59,7 @@ module lao_ram_sp #(
         end
       end
     end
+
   end
 
 endmodule

@@ -1,7 +1,7 @@
 TESTS += acq
 
 ACQ_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
-               $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
+               $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
                $(ROOT)/dv/unit/acq/tb_acq.sv
 
 # two seeds in the simulator from a random start state, one under Verilator for coverage

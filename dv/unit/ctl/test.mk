@@ -1,7 +1,7 @@
 TESTS += ctl ctl-no-acq
 
 CTL_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
-               $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
+               $(SIM_MACROS) $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
                $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl.sv
 
 # Two seeds in the simulator from a random start state, and one under Verilator for line, branch

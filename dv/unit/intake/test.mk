@@ -1,7 +1,7 @@
 TESTS += intake
 
 INTAKE_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/intake/intake.f $(DV_BIND) \
-                  $(ROOT)/dv/unit/intake/tb_intake.sv
+                  $(SIM_MACROS) $(ROOT)/dv/unit/intake/tb_intake.sv
 
 # two seeds in the simulator from a random start state, one under Verilator for coverage
 .PHONY: test-intake

@@ -1,0 +1,10 @@
+// Pin list of the PDK's 256 x 64 single-port RAM macro, for elaboration only.
+module fakeram_256x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+endmodule
