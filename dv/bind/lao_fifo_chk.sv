@@ -38,10 +38,10 @@ module lao_fifo_chk #(
   a_ready_when_room :
   assert property (@(posedge clk) disable iff (!rst_n) count < COUNT_W'(DEPTH) |-> in_ready);
 
-  a_no_pop_when_empty :
+  a_valid_only_with_words :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
 
-  a_count_step :
+  a_count_follows_push_pop :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> count == $past(
       count
   ) + COUNT_W'($past(
