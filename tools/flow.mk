@@ -15,18 +15,25 @@ syn_run = (mkdir -p $(1) && cd $(1) && \
     $(addprefix filelist=,$(3)) $(addprefix param=,$(4)) > $(1)/synth.log 2>&1 || \
   { grep -E 'ERROR' $(1)/synth.log | head -20; exit 1; })
 
-# syn_figures(OUT_DIR) prints cells, registers, area, the worst slack of report_checks and the slack
-# of FLOW-040, which times the netlist by gatesyn's estimate of the layout. A figure that is missing
-# fails. So does FLOW-042, which says that one path missed the clock by far and the whole netlist was
-# then built for a longer period.
+# syn_figures(OUT_DIR,MACROS) prints cells, registers, the number of instances of the cells named in
+# MACROS (from report_cell_usage), area, the worst slack of report_checks and the slack of FLOW-040,
+# which times the netlist by gatesyn's estimate of the layout. A figure that is missing fails. So
+# does FLOW-042, which says that one path missed the clock by far and the whole netlist was then
+# built for a longer period.
 syn_figures = (estimate=$$(sed -n -e 's/.*FLOW-040.* met with \([0-9.]*\) ps.*/\1/p' \
     -e 's/.*FLOW-040.* missed by \([0-9.]*\) ps.*/-\1/p' $(1)/synth.log) && \
   [ -n "$$estimate" ] || { echo "no FLOW-040 figure in $(1)/synth.log" >&2; exit 1; }; \
   if grep -q 'FLOW-042' $(1)/synth.log; then \
     echo "clock out of reach in $(1), see FLOW-042 in synth.log" >&2; exit 1; fi; \
-  awk -v estimate="$$estimate" '/^cells /{c=$$2} /^registers /{r=$$2} /^area /{a=$$2} /^worst slack /{s=$$3} \
+  grep -q ' cells$$' $(1)/cells.txt || { echo "no cell total in $(1)/cells.txt" >&2; exit 1; }; \
+  macros=$$(awk -v names="$(strip $(2))" \
+    'BEGIN { n = split(names, list, " "); for (i = 1; i <= n; i++) want[list[i]] = 1 } \
+     NF == 3 && ($$3 in want) { m += $$1 } END { print m + 0 }' $(1)/cells.txt) && \
+  awk -v estimate="$$estimate" -v macros="$$macros" \
+    '/^cells /{c=$$2} /^registers /{r=$$2} /^area /{a=$$2} /^worst slack /{s=$$3} \
     END { if (c == "" || r == "" || a == "" || s == "") { print "figures missing in $(1)/results.txt" > "/dev/stderr"; exit 1 } \
-          printf "cells %s registers %s area %s slack %s estimate_slack %s\n", c, r, a, s, estimate }' $(1)/results.txt)
+          printf "cells %s registers %s macros %s area %s slack %s estimate_slack %s\n", c, r, macros, a, s, estimate }' \
+    $(1)/results.txt)
 
 # LAYOUT
 # laypnr runs the OpenROAD flow scripts in place of openroad. The synthesized netlist is handed in
