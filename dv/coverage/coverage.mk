@@ -5,7 +5,7 @@
 COV_DIR         := $(ROOT)/dv/coverage
 COV_BUILD       := $(BUILD)/coverage
 COV_TARGET      ?= 90
-COV_UNIT_TESTS  := acq corr corr-min ctl fifo_flops fifo_ram intake nco rep trk trk-min
+COV_UNIT_TESTS  := acq corr corr-min ctl fifo_flops fifo_ram intake nco ram rep trk trk-min
 COV_TOP_TESTS    = $(TOP_TESTS) $(REVIEW_COV_TESTS)
 COV_EXCLUSIONS  := $(COV_DIR)/exclusions.txt
 COV_PLAN        := $(ROOT)/doc/test_plan.rst
@@ -16,8 +16,8 @@ cov_unit_pass = $(if $(filter rep,$(1)),^test-rep passed$$,^PASS)
 cov_top_data  = $(BUILD)/$(1)-cov/coverage.dat
 cov_top_log   = $(BUILD)/$(1)-cov/run.log
 
-# unit directory of a unit test: fifo_flops -> common, corr-min -> corr
-cov_unit_dir = $(firstword $(subst -, ,$(subst fifo_,common ,$(1))))
+# unit directory of a unit test: fifo_flops -> common, ram -> common, corr-min -> corr
+cov_unit_dir = $(if $(filter ram,$(1)),common,$(firstword $(subst -, ,$(subst fifo_,common ,$(1)))))
 
 # cov_refresh(DATA,TARGET,DIRS) runs make TARGET when DATA is missing or older than an RTL source in
 # DIRS. A failing test is reported by the coverage report, so the other tests still run.
