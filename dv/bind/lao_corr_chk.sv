@@ -101,6 +101,10 @@ module lao_corr_chk
 
   // SAMPLES AND DUMP COUNTS
 `ifndef FORMAL
+  // SLOT INDEX
+  a_slot_range :
+  assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
+
   a_count_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire |-> head_pending != 0 && dump.count == head_count)

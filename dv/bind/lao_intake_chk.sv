@@ -4,7 +4,7 @@ module lao_intake_chk #(
 ) (
   input logic        clk,
   input logic        rst_n,
-  input logic        pop,
+  input logic        ready,
   input logic        valid,
   input logic        rq_valid,
   input logic        drop,
@@ -25,8 +25,12 @@ module lao_intake_chk #(
   end
 
   // SEQUENCER HANDSHAKE
-  a_pop_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
+  // The head sample is offered exactly while the FIFO holds one, and leaves only with ready.
+  a_valid_when_held :
+  assert property (@(posedge clk) !rst_n || valid == (fifo_count != '0));
+  a_hold_without_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid && !ready && !rq_valid |=> fifo_count == $past(fifo_count));
 
   // OVERRUN RULES
   a_drop_only_when_full :

@@ -6,7 +6,14 @@ module lao_nco_chk
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic                       pop,
+    input logic                       rst_n_port,
+    input logic                       take,
+    input logic                       ready,
+    input logic                       seq_valid,
+    input logic      [    SLOT_W-1:0] seq_slot,
+    input logic      [    SLOT_W-1:0] req_slot,
+    input logic      [    SLOT_W-1:0] upd_slot,
+    input logic      [    SLOT_W-1:0] meas_slot,
     input slot_t                      slot,
     input tick_t    [NUM_ENGINES-1:0] tick,
     input rep_cfg_t [NUM_ENGINES-1:0] cfg,
@@ -17,7 +24,7 @@ module lao_nco_chk
 );
 
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
-  localparam int unsigned POP_TO_SLOT = 5;
+  localparam int unsigned TAKE_TO_SLOT = 5;
 
   // CHANNEL HISTORY FROM THE TICKS
   logic  [     RATIO_W-1:0]               ratio_q    [NUM_CHANNELS];
@@ -144,17 +151,17 @@ module lao_nco_chk
   logic [     SLOT_W-1:0] last_slot_q;
   logic [     TIME_W-1:0] last_time_q;
   smp_t                   last_smp_q;
-  logic [POP_TO_SLOT-1:0] pop_hist_q;
+  logic [TAKE_TO_SLOT-1:0] take_hist_q;
   logic                   follows;
   logic                   order_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
-      pop_hist_q   <= '0;
+      take_hist_q   <= '0;
     end else begin
       last_valid_q <= slot.valid;
-      pop_hist_q   <= {pop_hist_q[POP_TO_SLOT-2:0], pop};
+      take_hist_q   <= {take_hist_q[TAKE_TO_SLOT-2:0], take};
     end
     last_slot_q <= slot.slot;
     last_time_q <= slot.time_at;
@@ -177,15 +184,37 @@ module lao_nco_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     slot.valid && slot.slot == 2'd0 |=> slot.valid && slot.slot == 2'd1 ##1
                                         slot.valid && slot.slot == 2'd2);
-  a_pop_to_slot :
-  assert property (@(posedge clk) !rst_n || !pop_hist_q[POP_TO_SLOT-1] ||
+  a_take_to_slot :
+  assert property (@(posedge clk) !rst_n || !take_hist_q[TAKE_TO_SLOT-1] ||
                                    (slot.valid && slot.slot == 2'd0));
-  a_pop_to_slot_seq :
+  a_take_to_slot_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop |-> ##POP_TO_SLOT slot.valid && slot.slot == 2'd0);
-  a_slot_from_pop :
+    take |-> ##TAKE_TO_SLOT slot.valid && slot.slot == 2'd0);
+  a_slot_from_take :
   assert property (@(posedge clk) !rst_n ||
-                                     !(slot.valid && slot.slot == 2'd0 && !pop_hist_q[POP_TO_SLOT-1]));
+                                     !(slot.valid && slot.slot == 2'd0 && !take_hist_q[TAKE_TO_SLOT-1]));
+
+  // SLOT INDICES
+  // Every slot number that selects one of a lane's three channel entries stays below SLOTS.
+  a_seq_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(seq_slot) < SLOTS);
+  a_req_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(req_slot) < SLOTS);
+  a_upd_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(upd_slot) < SLOTS);
+  a_meas_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(meas_slot) < SLOTS);
+  a_bus_slot_range :
+  assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
+
+  // SAMPLE HANDSHAKE
+  // The sequencer takes one sample every three cycles at most, and is ready whenever idle.
+  a_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take ##1 !take);
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !seq_valid |=> ready || seq_valid);
+  a_req_ready_in_reset :
+  assert property (@(posedge clk) !rst_n_port |-> !req_ready);
 
   // REQUESTS
   // Answers come in request order, so the arrival times of the open requests form a queue.

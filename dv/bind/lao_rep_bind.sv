@@ -4,7 +4,10 @@ bind lao_rep lao_rep_chk #(
     .VEVL_TAPS_EN(VEVL_TAPS_EN)
 ) u_rep_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_n && rst_n_q),
+    .rst_n_port   (rst_n),
+    .slot_valid   (slot_in.slot.valid),
+    .slot         (slot_in.slot.slot),
     .awid         (axi.awid),
     .awaddr       (axi.awaddr),
     .awlen        (axi.awlen),

@@ -8,6 +8,9 @@ module lao_rep_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_port,
+    input logic slot_valid,
+    input logic [SLOT_W-1:0] slot,
 
     // AXI4
     input logic [ 3:0] awid,
@@ -105,9 +108,14 @@ module lao_rep_chk
   assert property (hold(rvalid, rready, {rid, rdata, rresp, rlast}));
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !acq_req_ready);
+  assert property (@(posedge clk) !rst_n_port |-> !awready && !wready && !arready && !acq_req_ready);
   a_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !bvalid && !rvalid);
+  assert property (@(posedge clk) !rst_n_port |-> !bvalid && !rvalid);
+
+  // SLOT INDEX
+  // The engines select one of their three channels by the slot number of the bus.
+  a_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(slot) < SLOTS);
 
   // WRITE BURST ORDER
   logic [3:0] aw_id[DEPTH];
@@ -233,16 +241,15 @@ module lao_rep_chk
                                rvalid |-> rlast == (r_beat == ar_len[ar_rd]));
 
   // CODE OWNERSHIP
-  // A channel is busy from the acceptance of a burst into it until the response, and at no
-  // other time, and only bursts accepted while it was idle write its codes.
+  // A channel is busy from the cycle after the acceptance of a burst into it until the response,
+  // and at no other time, and only bursts accepted while it was idle write its codes.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     a_busy_held :
     assert property (@(posedge clk) disable iff (!rst_n) open_ok[c] |-> code_busy[c]);
     a_busy_from_accept :
-    assert property (@(posedge clk) disable iff (!rst_n) aw_fire && aw_mask[c] |-> code_busy[c]);
+    assert property (@(posedge clk) disable iff (!rst_n) aw_fire && aw_mask[c] |=> code_busy[c]);
     a_busy_only_burst :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                                        code_busy[c] |-> open_any[c] || (aw_fire && aw_mask[c]));
+    assert property (@(posedge clk) disable iff (!rst_n) code_busy[c] |-> open_any[c]);
     a_write_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
                                    ram_we[c] || (sec_we && sec_beat[7:3] == CHAN_W'(c)) |->
@@ -255,13 +262,24 @@ module lao_rep_chk
   end
 
   // READ PORT LATENCY
+  // Acquisition reads wait for their channel's RAM, at most one cycle in three, so each is
+  // answered two to ACQ_RSP_MAX cycles after acceptance.
+  localparam int unsigned ACQ_RSP_MAX = 6;
+
+  logic [2:0] acq_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) acq_open <= '0;
+    else acq_open <= acq_open + 3'(acq_req_valid && acq_req_ready) - 3'(acq_rsp_valid);
+  end
+
   a_acq_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
-                                  acq_req_valid && acq_req_ready |-> ##2 acq_rsp_valid);
+                                  acq_req_valid && acq_req_ready |-> ##[2:ACQ_RSP_MAX] acq_rsp_valid);
   a_acq_no_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) acq_rsp_valid |-> $past(
-      acq_req_valid && acq_req_ready, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) acq_rsp_valid |-> acq_open != '0);
+  a_acq_open_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_open <= 3'd4);
   a_sec_rsp :
   assert property (@(posedge clk) disable iff (!rst_n) sec_req_valid |-> ##2 sec_rsp_valid);
   a_sec_no_rsp :

@@ -73,9 +73,10 @@ module lao_rep_axi_fv
   lao_rep_axi #(
       .NUM_CH(NUM_CH)
   ) u_axi (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .axi      (axi),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_n_port(rst_n),
+      .axi       (axi),
       .code_idle(code_idle),
       .code_busy(code_busy),
       .wr_req   (wr_req),

@@ -30,7 +30,7 @@ module tb_gate_intake;
   lao_sample_if rtl_sample ();
   lao_intake_csr_if rtl_csr ();
 
-  assign rtl_sample.pop        = pop;
+  assign rtl_sample.ready      = pop;
   assign rtl_csr.dc_shift      = dc_shift;
   assign rtl_csr.rq_shift      = rq_shift;
   assign rtl_csr.hist_log2     = hist_log2;
@@ -73,7 +73,7 @@ module tb_gate_intake;
       .\smp_out.smp       (gate_smp),
       .\smp_out.meas      (gate_meas),
       .\smp_out.tload     (gate_tload),
-      .\smp_out.pop       (pop),
+      .\smp_out.ready     (pop),
       .\csr.dc_shift      (dc_shift),
       .\csr.rq_shift      (rq_shift),
       .\csr.hist_log2     (hist_log2),

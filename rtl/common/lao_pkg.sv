@@ -299,7 +299,7 @@ package lao_pkg;
   } tick_t;
 
   // replica latency from a tick to its replica at lao_corr
-  localparam int unsigned REP_LAT = 4;
+  localparam int unsigned REP_LAT = 5;
 
   // DUMPS
   typedef struct packed {

@@ -3,12 +3,12 @@ interface lao_sample_if;
   import lao_pkg::*;
 
   logic valid;  // FIFO holds a sample
-  logic pop;    // sequencer takes the head sample this cycle
+  logic ready;  // sequencer takes the head sample in a cycle with valid
   smp_t smp;
   logic meas;   // head sample is the measurement sample
   logic tload;  // head sample takes the loaded receiver time
 
-  modport src(output valid, output smp, output meas, output tload, input pop);
-  modport dst(input valid, input smp, input meas, input tload, output pop);
-  modport mon(input valid, input smp, input meas, input tload, input pop);
+  modport src(output valid, output smp, output meas, output tload, input ready);
+  modport dst(input valid, input smp, input meas, input tload, output ready);
+  modport mon(input valid, input smp, input meas, input tload, input ready);
 endinterface

@@ -15,13 +15,24 @@ module lao_corr
 
   localparam int unsigned NUM_BUFFERS = SLOTS * NUM_ENGINES;
 
+  // RESET
+  logic rst_n_q;
+
+  lao_reset #(
+    .STAGES(2)
+  ) u_reset (
+    .clk     (clk),
+    .rst_n_in(rst_n),
+    .rst_n   (rst_n_q)
+  );
+
   // SLOT DELAY
   // Stage REP_LAT-1 meets the replica (p0), stage REP_LAT holds the accumulate step (p1).
   logic  [REP_LAT:0] valid_pipe;
   slot_t             slot_pipe  [REP_LAT+1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       valid_pipe <= '0;
     end else begin
       valid_pipe <= {valid_pipe[REP_LAT-1:0], slot_in.slot.valid};
@@ -48,7 +59,7 @@ module lao_corr
       .VEVL_TAPS_EN(VEVL_TAPS_EN)
     ) u_engine (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_q),
       .carr_idx (slot_in.tick[e].carr_idx),
       .acc      (slot_in.tick[e].acc),
       .istart   (slot_in.tick[e].istart),
@@ -78,7 +89,7 @@ module lao_corr
     .NUM_BUFFERS(NUM_BUFFERS)
   ) u_arb (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n_q),
     .buf_full (buf_full),
     .buf_dump (buf_dump),
     .buf_take (buf_take),

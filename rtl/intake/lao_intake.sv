@@ -18,6 +18,17 @@ module lao_intake
   localparam int unsigned LOG2_MIN = 8;
   localparam int unsigned LOG2_MAX = 24;
 
+  // RESET
+  logic rst_n_q;
+
+  lao_reset #(
+    .STAGES(2)
+  ) u_reset (
+    .clk     (clk),
+    .rst_n_in(rst_n),
+    .rst_n   (rst_n_q)
+  );
+
   // MARK ARMING
   // The strobe history is sampled through reset as well, so an edge is judged on the port
   // values of the two cycles alone.
@@ -35,7 +46,7 @@ module lao_intake
   assign tload_event = csr.time_load;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       meas_armed  <= 1'b0;
       tload_armed <= 1'b0;
     end else if (smp_valid) begin
@@ -58,7 +69,7 @@ module lao_intake
   logic        [      4:0] in_hist_log2;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       in_valid <= 1'b0;
       in_meas  <= 1'b0;
       in_tload <= 1'b0;
@@ -82,7 +93,7 @@ module lao_intake
 
   lao_intake_dc u_dc_i (
     .clk     (clk),
-    .rst_n   (rst_n),
+    .rst_n   (rst_n_q),
     .valid   (in_valid),
     .x       (in_i),
     .dc_shift(in_dc_shift),
@@ -93,7 +104,7 @@ module lao_intake
 
   lao_intake_dc u_dc_q (
     .clk     (clk),
-    .rst_n   (rst_n),
+    .rst_n   (rst_n_q),
     .valid   (in_valid),
     .x       (in_q),
     .dc_shift(in_dc_shift),
@@ -121,7 +132,7 @@ module lao_intake
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       rq_valid <= 1'b0;
       rq_meas  <= 1'b0;
       rq_tload <= 1'b0;
@@ -141,7 +152,7 @@ module lao_intake
   // Every processed sample is counted, including one that the FIFO drops.
   lao_intake_hist u_hist (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (rst_n_q),
     .valid      (rq_valid),
     .smp        (rq_smp),
     .window_last(rq_window_last),
@@ -166,7 +177,7 @@ module lao_intake
   assign write_tload = rq_tload || tload_carry;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       meas_carry  <= 1'b0;
       tload_carry <= 1'b0;
     end else if (rq_valid) begin
@@ -180,12 +191,12 @@ module lao_intake
     .WIDTH(ENTRY_W)
   ) u_fifo (
     .clk      (clk),
-    .rst_n    (rst_n),
+    .rst_n    (rst_n_q),
     .in_valid (rq_valid),
     .in_ready (fifo_ready),
     .in_data  ({write_meas, write_tload, rq_smp}),
     .out_valid(smp_out.valid),
-    .out_ready(smp_out.pop),
+    .out_ready(smp_out.ready),
     .out_data (fifo_out),
     .count    (fifo_count)
   );
@@ -197,7 +208,7 @@ module lao_intake
   // OVERRUN
   // A clear and a drop in the same cycle leave the flag set and the counter at one.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       csr.overrun       <= 1'b0;
       csr.overrun_count <= '0;
     end else if (csr.overrun_clear) begin

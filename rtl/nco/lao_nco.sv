@@ -38,6 +38,17 @@ module lao_nco
     return place;
   endfunction
 
+  // RESET
+  logic rst_n_q;
+
+  lao_reset #(
+      .STAGES(2)
+  ) u_reset (
+      .clk     (clk),
+      .rst_n_in(rst_n),
+      .rst_n   (rst_n_q)
+  );
+
   // SLOT SEQUENCER
   logic              seq_valid;
   logic [SLOT_W-1:0] seq_slot;
@@ -48,7 +59,7 @@ module lao_nco
 
   lao_nco_seq u_seq (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_q),
       .smp_in         (smp_in),
       .time_load_value(ctl.time_load_value),
       .seq_valid      (seq_valid),
@@ -69,7 +80,7 @@ module lao_nco
     slot_pipe[0].smp     <= seq_smp;
     slot_pipe[0].time_at <= seq_time;
     for (int i = 1; i < SLOT_DELAY; i++) slot_pipe[i] <= slot_pipe[i-1];
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       for (int i = 0; i < SLOT_DELAY; i++) slot_pipe[i].valid <= 1'b0;
     end
   end
@@ -83,11 +94,11 @@ module lao_nco
   place_t upd_place;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) ready_q <= 1'b0;
+    if (!rst_n_q) ready_q <= 1'b0;
     else ready_q <= 1'b1;
   end
 
-  assign ctl.req_ready = ready_q;
+  assign ctl.req_ready = ready_q && rst_n;
   assign req_accept    = ctl.req_valid && ready_q;
   assign req_place     = place_of(ctl.req.chan);
   assign upd_place     = place_of(upd.upd.chan);
@@ -111,7 +122,7 @@ module lao_nco
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_lane
     lao_nco_lane u_lane (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (rst_n_q),
         .seq_valid    (seq_valid),
         .seq_slot     (seq_slot),
         .seq_time     (seq_time),
@@ -121,9 +132,9 @@ module lao_nco
         .req_slot     (req_place.slot),
         .req_kind     (ctl.req.kind),
         .req_cfg      (ctl.req.cfg),
-        .rsp_result   (lane_rsp_result[e]),
-        .rsp_gen      (lane_rsp_gen[e]),
-        .rsp_time     (lane_rsp_time[e]),
+        .rsp_result_q (lane_rsp_result[e]),
+        .rsp_gen_q    (lane_rsp_gen[e]),
+        .rsp_time_q   (lane_rsp_time[e]),
         .upd_hit      (upd.valid && upd_place.valid && upd_place.engine == ENGINE_W'(e)),
         .upd_slot     (upd_place.slot),
         .upd_in       (upd.upd),
@@ -142,20 +153,32 @@ module lao_nco
   end
 
   // ANSWERS
+  // The lanes register their answers, and the engine is picked one cycle later, so an answer
+  // leaves two cycles after its request.
+  logic                rsp_pend;
+  logic [  CHAN_W-1:0] rsp_chan;
+  logic                rsp_known;  // the channel is in the build
+  logic [ENGINE_W-1:0] rsp_engine;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
+      rsp_pend      <= 1'b0;
       ctl.rsp_valid <= 1'b0;
     end else begin
-      ctl.rsp_valid <= req_accept;
+      rsp_pend      <= req_accept;
+      ctl.rsp_valid <= rsp_pend;
     end
-    ctl.rsp.chan    <= ctl.req.chan;
+    rsp_chan        <= ctl.req.chan;
+    rsp_known       <= req_place.valid;
+    rsp_engine      <= req_place.engine;
+    ctl.rsp.chan    <= rsp_chan;
     ctl.rsp.result  <= NRSP_CANCELLED;
     ctl.rsp.gen     <= '0;
     ctl.rsp.time_at <= '0;
-    if (req_place.valid) begin
-      ctl.rsp.result  <= lane_rsp_result[req_place.engine];
-      ctl.rsp.gen     <= lane_rsp_gen[req_place.engine];
-      ctl.rsp.time_at <= lane_rsp_time[req_place.engine];
+    if (rsp_known) begin
+      ctl.rsp.result  <= lane_rsp_result[rsp_engine];
+      ctl.rsp.gen     <= lane_rsp_gen[rsp_engine];
+      ctl.rsp.time_at <= lane_rsp_time[rsp_engine];
     end
   end
 
@@ -187,7 +210,7 @@ module lao_nco
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) ctl.commit_valid <= 1'b0;
+    if (!rst_n_q) ctl.commit_valid <= 1'b0;
     else ctl.commit_valid <= notice_any;
     ctl.commit.chan    <= notice_chan;
     ctl.commit.gen     <= lane_notice_gen[notice_engine][notice_slot];
@@ -200,7 +223,7 @@ module lao_nco
   logic [TIME_W-1:0] meas_time_pipe[2];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       meas_last     <= '0;
       ctl.meas_done <= 1'b0;
     end else begin

@@ -1,6 +1,7 @@
 // One NCO lane: the three channels of an engine, their commits, updates and ticks.
 module lao_nco_lane
   import lao_pkg::*;
+  import lao_nco_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -17,9 +18,9 @@ module lao_nco_lane
     input  logic      [SLOT_W-1:0] req_slot,
     input  logic      [       2:0] req_kind,
     input  chan_cfg_t              req_cfg,
-    output logic      [       1:0] rsp_result,
-    output logic      [ GEN_W-1:0] rsp_gen,
-    output logic      [TIME_W-1:0] rsp_time,
+    output logic      [       1:0] rsp_result_q,
+    output logic      [ GEN_W-1:0] rsp_gen_q,
+    output logic      [TIME_W-1:0] rsp_time_q,
 
     // LOOP UPDATES
     input logic              upd_hit,
@@ -46,121 +47,6 @@ module lao_nco_lane
     output rep_cfg_t tick_cfg
 );
 
-  // Phase and integration state of one channel, as the next sample will see it.
-  typedef struct packed {
-    logic [CYCLE_W+CARR_W-1:0]          carr_acc;
-    logic signed [CARR_W-1:0]           carr_freq;
-    logic [CHIP_W-1:0]                  chip;
-    logic [FRAC_W-1:0]                  frac;
-    logic [RATE_W-1:0]                  rate;
-    logic                               epoch;      // next sample starts a code period
-    logic                               step;       // chip carry of the last advance
-    logic [EPOCH_W-1:0]                 epochs;
-    logic [NUM_CODES-1:0][SEC_W-1:0]    sec;
-    logic [LEN_W-1:0]                   code_len;
-    logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
-    logic [NINT_W-1:0]                  n_cur;
-    logic [NINT_W-1:0]                  n_pend;
-    logic [EPOCH_W-1:0]                 e_end;      // E0 + N
-    logic                               integ;
-    logic                               first;
-    logic                               sec_wipe;
-    logic                               sync;
-    logic                               data_en;
-    logic [RATIO_W-1:0]                 ratio;
-  } state_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [SLOT_W-1:0] slot;
-    logic              meas;
-    logic              run;
-    logic              start;
-    logic              prefill;
-    logic              cfg_load;
-    logic              boundary;
-    logic              commit;
-    logic              retune;
-    logic              apply;
-    logic              begin_integ;
-    logic [GEN_W-1:0]  gen;
-    state_t            state;
-    chan_cfg_t         cfg;
-    upd_t              upd;
-  } stage2_t;
-
-  typedef struct packed {
-    logic                               valid;
-    logic [SLOT_W-1:0]                  slot;
-    logic                               meas;
-    logic                               run;
-    logic                               prefill;
-    logic                               cfg_load;
-    logic                               boundary;
-    logic                               istart;
-    logic                               epoch;
-    logic signed [2:0]                  chip_step;
-    logic [GEN_W-1:0]                   gen;
-    logic [CHIP_W-1:0]                  prefill_chip;
-    rep_cfg_t                           rep;
-    logic [CYCLE_W+CARR_W-1:0]          carr_acc;
-    logic signed [CARR_W-1:0]           carr_freq;
-    logic [CHIP_W-1:0]                  chip;
-    logic [FRAC_W-1:0]                  frac;
-    logic [RATE_W-1:0]                  rate;
-    logic [EPOCH_W-1:0]                 epochs;
-    logic [EPOCH_W-1:0]                 e_start;       // E0 of an integration that starts here
-    logic [NUM_CODES-1:0][SEC_W-1:0]    sec;
-    logic [LEN_W-1:0]                   code_len;
-    logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
-    logic [NINT_W-1:0]                  n_cur;
-    logic [NINT_W-1:0]                  n_pend;
-    logic [EPOCH_W-1:0]                 e_end;
-    logic                               integ;
-    logic                               first;
-    logic                               sec_wipe;
-    logic                               sync;
-    logic                               data_en;
-    logic [RATIO_W-1:0]                 ratio;
-  } stage3_t;
-
-  typedef struct packed {
-    logic                            valid;
-    logic                            run;
-    logic                            prefill;
-    logic                            cfg_load;
-    logic                            boundary;
-    logic                            istart;
-    logic                            epoch;
-    logic signed [2:0]               chip_step;
-    logic [GEN_W-1:0]                gen;
-    rep_cfg_t                        rep;
-    logic [CIDX_W-1:0]               carr_idx;
-    logic signed [CARR_W-1:0]        carr_freq;
-    logic [CHIP_W-1:0]               chip;
-    logic [FRAC_W-1:0]               frac;
-    logic [RATE_W-1:0]               rate;
-    logic [NUM_CODES-1:0][SEC_W-1:0] sec;
-    logic                            integ;
-    logic                            first;
-    logic                            sec_wipe;
-    logic [SCP_W-1:0]                scp_low;    // fraction bits times ratio
-    logic [SCP_W-RATIO_W-1:0]        scp_high;   // chip index times ratio, low bits
-  } stage4_t;
-
-  function automatic logic aligned(input logic [NINT_W-1:0] n,
-                                   input logic [NUM_CODES-1:0][SEC_W-1:0] sec, input logic data_en);
-    logic [SEC_W-1:0] mask;
-    mask = SEC_W'(n - NINT_W'(1));
-    return !data_en || (((sec[CODE_AI] & mask) == '0) && ((sec[CODE_BI] & mask) == '0));
-  endfunction
-
-  function automatic logic [SEC_W-1:0] sec_step(input logic [SEC_W-1:0] sec,
-                                                input logic [SECLEN_W-1:0] len, input logic up);
-    if (up) return ({1'b0, sec} == len - SECLEN_W'(1)) ? '0 : sec + SEC_W'(1);
-    return (sec == '0) ? SEC_W'(len - SECLEN_W'(1)) : sec - SEC_W'(1);
-  endfunction
-
   // CHANNEL REGISTERS
   state_t state_q[SLOTS];
   logic [SLOTS-1:0] run_q;
@@ -182,38 +68,71 @@ module lao_nco_lane
 
   stage2_t s2_q;
   stage3_t s3_q;
-  stage4_t s4_q;
+  stage3_t s3_d;
 
   // SLOT READ AND EVENTS
-  state_t cur;
-  chan_cfg_t cur_cfg;
-  logic start_wait;
-  logic start_now;
-  logic start_fail;
-  logic prefill;
-  logic boundary;
-  logic commit_now;
-  logic apply_now;
-  logic begin_now;
-  logic cfg_load;
-  logic [GEN_W-1:0] gen_next;
+  // Slot numbers are compared with each of the three entries rather than used as an index, so
+  // the unused code 3 selects no entry.
+  state_t            cur;
+  chan_cfg_t         cur_cfg;
+  logic              cur_run;
+  logic              cur_armed;
+  logic [       2:0] cur_kind;
+  logic              cur_cfg_sent;
+  logic              cur_upd_pend;
+  upd_t              cur_upd;
+  logic [ GEN_W-1:0] cur_gen;
+  logic [       1:0] cur_owed;
+  logic              start_wait;
+  logic              start_now;
+  logic              start_fail;
+  logic              prefill;
+  logic              boundary;
+  logic              commit_now;
+  logic              apply_now;
+  logic              begin_now;
+  logic              cfg_load;
+  logic [ GEN_W-1:0] gen_next;
 
-  assign cur = state_q[seq_slot];
-  assign cur_cfg = arm_cfg_q[seq_slot];
-  assign start_wait = seq_valid && !run_q[seq_slot] && armed_q[seq_slot] &&
-                      (arm_kind_q[seq_slot] == NREQ_START);
+  always_comb begin
+    cur          = '0;
+    cur_cfg      = '0;
+    cur_run      = 1'b0;
+    cur_armed    = 1'b0;
+    cur_kind     = '0;
+    cur_cfg_sent = 1'b0;
+    cur_upd_pend = 1'b0;
+    cur_upd      = '0;
+    cur_gen      = '0;
+    cur_owed     = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (seq_slot == SLOT_W'(s)) begin
+        cur          = state_q[s];
+        cur_cfg      = arm_cfg_q[s];
+        cur_run      = run_q[s];
+        cur_armed    = armed_q[s];
+        cur_kind     = arm_kind_q[s];
+        cur_cfg_sent = cfg_sent_q[s];
+        cur_upd_pend = upd_pend_q[s];
+        cur_upd      = upd_q[s];
+        cur_gen      = gen_q[s];
+        cur_owed     = upd_owed_q[s];
+      end
+    end
+  end
+
+  assign start_wait = seq_valid && !cur_run && cur_armed && (cur_kind == NREQ_START);
   assign start_fail = start_wait && seq_tload;
   assign start_now = start_wait && !seq_tload && (seq_time >= cur_cfg.start_time);
   assign prefill = start_wait && !seq_tload && !start_now;
-  assign boundary = seq_valid && run_q[seq_slot] && cur.integ && (cur.epochs >= cur.e_end);
-  assign commit_now = boundary && armed_q[seq_slot] && (arm_kind_q[seq_slot] != NREQ_START);
-  assign apply_now  = boundary && !commit_now && upd_pend_q[seq_slot] &&
-                      (upd_q[seq_slot].gen == gen_q[seq_slot]);
-  assign begin_now = seq_valid && run_q[seq_slot] && !cur.integ && cur.epoch && aligned(
+  assign boundary = seq_valid && cur_run && cur.integ && (cur.epochs >= cur.e_end);
+  assign commit_now = boundary && cur_armed && (cur_kind != NREQ_START);
+  assign apply_now = boundary && !commit_now && cur_upd_pend && (cur_upd.gen == cur_gen);
+  assign begin_now = seq_valid && cur_run && !cur.integ && cur.epoch && aligned(
       cur.n_cur, cur.sec, cur.data_en
   );
-  assign cfg_load = ((prefill || start_now) && !cfg_sent_q[seq_slot]) || commit_now;
-  assign gen_next = gen_q[seq_slot] + GEN_W'(start_now || commit_now);
+  assign cfg_load = ((prefill || start_now) && !cur_cfg_sent) || commit_now;
+  assign gen_next = cur_gen + GEN_W'(start_now || commit_now);
 
   // CHANNEL FLAG UPDATE
   // Slot events are taken first and requests after them, so that a request meets the state the
@@ -230,6 +149,13 @@ module lao_nco_lane
   logic [ SLOTS-1:0] upd_pend_d;
   logic [       1:0] upd_owed_d      [SLOTS];
   logic [ SLOTS-1:0] late_d;
+  logic [       1:0] rsp_result;
+  logic [ GEN_W-1:0] rsp_gen;
+  logic [TIME_W-1:0] rsp_time;
+  logic [ GEN_W-1:0] req_gen;
+  logic              req_armed;
+  logic              req_done;
+  logic [TIME_W-1:0] req_time;
 
   always_comb begin
     run_d           = run_q;
@@ -249,6 +175,10 @@ module lao_nco_lane
     rsp_result = NRSP_CANCELLED;
     rsp_gen    = '0;
     rsp_time   = '0;
+    req_gen    = '0;
+    req_armed  = 1'b0;
+    req_done   = 1'b0;
+    req_time   = '0;
 
     // slot events
     if (seq_valid) begin
@@ -270,26 +200,36 @@ module lao_nco_lane
         armed_d[seq_slot]         = 1'b0;
         notice_d[seq_slot]        = 1'b1;
         notice_failed_d[seq_slot] = 1'b1;
-        notice_gen_d[seq_slot]    = gen_q[seq_slot];
+        notice_gen_d[seq_slot]    = cur_gen;
         done_time_d[seq_slot]     = seq_time;
       end
       if (prefill || start_now) cfg_sent_d[seq_slot] = 1'b1;
       if (boundary) begin
         upd_pend_d[seq_slot] = 1'b0;
-        late_d[seq_slot]     = (upd_owed_q[seq_slot] != '0);
-        if (upd_owed_q[seq_slot] != 2'd3) upd_owed_d[seq_slot] = upd_owed_q[seq_slot] + 2'd1;
+        late_d[seq_slot]     = (cur_owed != '0);
+        if (cur_owed != 2'd3) upd_owed_d[seq_slot] = cur_owed + 2'd1;
       end
     end
 
     // update arrival
     if (upd_hit) begin
       upd_pend_d[upd_slot] = 1'b1;
-      if (upd_owed_d[upd_slot] != '0) upd_owed_d[upd_slot] = upd_owed_d[upd_slot] - 2'd1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (upd_slot == SLOT_W'(s) && upd_owed_d[s] != '0) upd_owed_d[s] = upd_owed_d[s] - 2'd1;
+      end
     end
 
     // request
     if (req_hit) begin
-      rsp_gen = gen_d[req_slot];
+      for (int s = 0; s < SLOTS; s++) begin
+        if (req_slot == SLOT_W'(s)) begin
+          req_gen   = gen_d[s];
+          req_armed = armed_d[s];
+          req_done  = done_d[s];
+          req_time  = done_time_d[s];
+        end
+      end
+      rsp_gen = req_gen;
       unique case (req_kind)
         NREQ_START, NREQ_MODE, NREQ_RETUNE: begin
           armed_d[req_slot]    = 1'b1;
@@ -303,17 +243,17 @@ module lao_nco_lane
           done_d[req_slot]     = 1'b0;
           upd_pend_d[req_slot] = 1'b0;
           upd_owed_d[req_slot] = '0;
-          gen_d[req_slot]      = gen_d[req_slot] + GEN_W'(1);
-          rsp_gen              = gen_d[req_slot];
+          gen_d[req_slot]      = req_gen + GEN_W'(1);
+          rsp_gen              = req_gen + GEN_W'(1);
           rsp_result           = NRSP_RELEASED;
         end
         NREQ_CANCEL: begin
-          if (armed_d[req_slot]) begin
+          if (req_armed) begin
             armed_d[req_slot] = 1'b0;
             rsp_result        = NRSP_CANCELLED;
-          end else if (done_d[req_slot]) begin
+          end else if (req_done) begin
             rsp_result = NRSP_COMMITTED;
-            rsp_time   = done_time_d[req_slot];
+            rsp_time   = req_time;
           end
         end
         default: ;
@@ -351,8 +291,11 @@ module lao_nco_lane
     end
   end
 
-  // request and update payloads, and times that only travel with a flag
+  // request and update payloads, answers, and times that only travel with a flag
   always_ff @(posedge clk) begin
+    rsp_result_q <= rsp_result;
+    rsp_gen_q    <= rsp_gen;
+    rsp_time_q   <= rsp_time;
     for (int s = 0; s < SLOTS; s++) begin
       done_time_q[s]  <= done_time_d[s];
       notice_gen_q[s] <= notice_gen_d[s];
@@ -382,163 +325,27 @@ module lao_nco_lane
     else s2_q.valid <= seq_valid;
     s2_q.slot        <= seq_slot;
     s2_q.meas        <= seq_meas;
-    s2_q.run         <= (seq_valid && run_q[seq_slot]) || start_now;
+    s2_q.run         <= (seq_valid && cur_run) || start_now;
     s2_q.start       <= start_now;
     s2_q.prefill     <= prefill;
     s2_q.cfg_load    <= cfg_load;
     s2_q.boundary    <= boundary;
     s2_q.commit      <= commit_now;
-    s2_q.retune      <= commit_now && (arm_kind_q[seq_slot] == NREQ_RETUNE);
+    s2_q.retune      <= commit_now && (cur_kind == NREQ_RETUNE);
     s2_q.apply       <= apply_now;
     s2_q.begin_integ <= begin_now;
     s2_q.gen         <= gen_next;
     s2_q.state       <= cur;
     s2_q.cfg         <= cur_cfg;
-    s2_q.upd         <= upd_q[seq_slot];
+    s2_q.upd         <= cur_upd;
   end
+
 
   // STAGE 2: PHASE OF THE SAMPLE
-  state_t                                 base;
-  logic signed [   SLEW_W-1:0]            slew;
-  logic signed [   FRAC_W+1:0]            slewed;
-  logic signed [          1:0]            chip_carry;
-  logic        [   CHIP_W-1:0]            chip_up;
-  logic        [   CHIP_W-1:0]            chip_down;
-  logic        [   CHIP_W-1:0]            chip_s;
-  logic                                   wrap_up;
-  logic                                   wrap_down;
-  logic        [  EPOCH_W-1:0]            epochs_up;
-  logic        [  EPOCH_W-1:0]            epochs_down;
-  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_w;
-  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_s;
-  logic        [NUM_CODES-1:0][  SEC_W:0] sec_sum;
-  logic                                   sync_apply;
-  logic                                   sync_s;
-  logic                                   wipe_s;
-  logic                                   data_en_s;
-  logic        [   NINT_W-1:0]            n_pend_s;
-  logic        [   NINT_W-1:0]            n_cur_s;
-  rep_cfg_t                               rep_s;
-  stage3_t                                s3_d;
-
-  always_comb begin
-    base = s2_q.state;
-    if (s2_q.start) begin
-      base.carr_acc  = {CYCLE_W'(0), s2_q.cfg.carr_phase};
-      base.carr_freq = s2_q.cfg.carr_freq;
-      base.chip      = s2_q.cfg.code_chip;
-      base.frac      = s2_q.cfg.code_frac;
-      base.rate      = s2_q.cfg.code_rate;
-      base.epoch     = 1'b0;
-      base.step      = 1'b0;
-      base.epochs    = '0;
-      base.sec       = s2_q.cfg.sec_valid ? s2_q.cfg.sec_phase : '0;
-      base.code_len  = s2_q.cfg.rep.code_len;
-      base.sec_len   = s2_q.cfg.rep.sec_len;
-      base.integ     = 1'b0;
-      base.first     = 1'b1;
-      base.sec_wipe  = s2_q.cfg.sec_valid;
-      base.sync      = s2_q.cfg.sync_en && !s2_q.cfg.sec_valid;
-      base.data_en   = s2_q.cfg.data_en;
-      base.ratio     = s2_q.cfg.rep.ratio;
-      base.n_pend    = s2_q.cfg.n_int;
-      base.n_cur     = base.sync ? NINT_W'(1) : s2_q.cfg.n_int;
-    end
-
-    // rates in force from this sample
-    if (s2_q.retune) begin
-      base.carr_freq = s2_q.cfg.carr_freq;
-      base.rate      = s2_q.cfg.code_rate;
-    end else if (s2_q.apply) begin
-      base.carr_freq = s2_q.upd.carr_freq;
-      base.rate      = s2_q.upd.code_rate;
-    end
-    if (s2_q.apply && s2_q.upd.half_cycle) base.carr_acc = base.carr_acc + (64'd1 << (CARR_W - 1));
-
-    // slew on the extended phase
-    slew = '0;
-    if (s2_q.retune) slew = s2_q.cfg.slew;
-    else if (s2_q.apply) slew = s2_q.upd.slew;
-    slewed     = $signed({2'b00, base.frac}) + ($signed(slew) <<< 8);
-    chip_carry = slewed[FRAC_W+1:FRAC_W];
-    chip_up    = ({1'b0, base.chip} == base.code_len - LEN_W'(1)) ? '0 : base.chip + CHIP_W'(1);
-    chip_down  = (base.chip == '0) ? CHIP_W'(base.code_len - LEN_W'(1)) : base.chip - CHIP_W'(1);
-    wrap_up    = (chip_carry == 2'sd1) && ({1'b0, base.chip} == base.code_len - LEN_W'(1));
-    wrap_down  = (chip_carry == -2'sd1) && (base.chip == '0);
-    unique case (chip_carry)
-      2'sd1:   chip_s = chip_up;
-      -2'sd1:  chip_s = chip_down;
-      default: chip_s = base.chip;
-    endcase
-
-    // both neighbours of the count are formed beside the slew add, so only a select follows it
-    epochs_up   = base.epochs + EPOCH_W'(1);
-    epochs_down = base.epochs - EPOCH_W'(1);
-
-    // secondary indices follow the wraps, then the sync adjustment
-    // a sync report only counts while the channel is still searching for the secondary phase
-    sync_apply  = s2_q.apply && s2_q.upd.sync && base.sync;
-    for (int k = 0; k < NUM_CODES; k++) begin
-      sec_w[k] = base.sec[k];
-      if (wrap_up) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b1);
-      if (wrap_down) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b0);
-      sec_sum[k] = {1'b0, sec_w[k]} + {1'b0, s2_q.upd.sec_adj[k]};
-      sec_s[k]   = sec_w[k];
-      if (sync_apply) begin
-        sec_s[k] = (sec_sum[k] >= (SEC_W + 1)'(base.sec_len[k])) ?
-            SEC_W'(sec_sum[k] - (SEC_W + 1)'(base.sec_len[k])) : SEC_W'(sec_sum[k]);
-      end
-    end
-
-    // integration settings after this sample
-    sync_s    = sync_apply ? 1'b0 : base.sync;
-    wipe_s    = sync_apply ? 1'b1 : base.sec_wipe;
-    data_en_s = s2_q.commit ? s2_q.cfg.data_en : base.data_en;
-    n_pend_s  = s2_q.commit ? s2_q.cfg.n_int : base.n_pend;
-    n_cur_s   = base.n_cur;
-    if (s2_q.boundary && !sync_s && aligned(n_pend_s, sec_s, data_en_s)) n_cur_s = n_pend_s;
-
-    rep_s = s2_q.cfg.rep;
-    if (!s2_q.start && !s2_q.prefill) begin
-      rep_s.code_len = base.code_len;
-      rep_s.sec_len  = base.sec_len;
-    end
-
-    s3_d.valid = s2_q.valid;
-    s3_d.slot = s2_q.slot;
-    s3_d.meas = s2_q.meas;
-    s3_d.run = s2_q.run;
-    s3_d.prefill = s2_q.prefill;
-    s3_d.cfg_load = s2_q.cfg_load;
-    s3_d.boundary = s2_q.boundary;
-    s3_d.istart = s2_q.boundary || s2_q.begin_integ;
-    // a backward slew across the wrap moves the sample back into the old code period
-    s3_d.epoch = base.epoch && !wrap_down;
-    s3_d.chip_step = s2_q.start ? 3'sd0 :
-        $signed({2'b00, base.step}) + $signed({chip_carry[1], chip_carry});
-    s3_d.gen = s2_q.gen;
-    s3_d.prefill_chip = s2_q.cfg.code_chip;
-    s3_d.rep = rep_s;
-    s3_d.carr_acc = base.carr_acc;
-    s3_d.carr_freq = base.carr_freq;
-    s3_d.chip = chip_s;
-    s3_d.frac = slewed[FRAC_W-1:0];
-    s3_d.rate = base.rate;
-    s3_d.epochs = wrap_up ? epochs_up : (wrap_down ? epochs_down : base.epochs);
-    s3_d.e_start = base.epochs;
-    s3_d.sec = sec_s;
-    s3_d.code_len = base.code_len;
-    s3_d.sec_len = base.sec_len;
-    s3_d.n_cur = n_cur_s;
-    s3_d.n_pend = n_pend_s;
-    s3_d.e_end = base.e_end;
-    s3_d.integ = base.integ || s2_q.begin_integ;
-    s3_d.first = s2_q.commit ? 1'b1 : (s2_q.boundary ? 1'b0 : base.first);
-    s3_d.sec_wipe = wipe_s;
-    s3_d.sync = sync_s;
-    s3_d.data_en = data_en_s;
-    s3_d.ratio = s2_q.commit ? s2_q.cfg.rep.ratio : base.ratio;
-  end
+  lao_nco_phase u_phase (
+      .s2(s2_q),
+      .s3(s3_d)
+  );
 
   always_ff @(posedge clk) begin
     s3_q <= s3_d;
@@ -611,75 +418,20 @@ module lao_nco_lane
     end
   end
 
-  assign meas_rd_data = meas_q[meas_rd_slot];
-
-  // STAGE 4: SUBCARRIER PRODUCT
-  // Only the low 12 bits of chip x ratio reach the 28-bit phase, so that partial product is cut
-  // to a 12 x 12 multiply.
-  localparam int unsigned HIGH_W = SCP_W - RATIO_W;
-
-  logic [ SCP_W-1:0] product_low;
-  logic [HIGH_W-1:0] product_high;
-
-  assign product_low  = {{(SCP_W - RATIO_W){1'b0}}, s3_q.frac[FRAC_W-1-:RATIO_W]} *
-                        {{(SCP_W - RATIO_W){1'b0}}, s3_q.ratio};
-  assign product_high = s3_q.chip[HIGH_W-1:0] * s3_q.ratio[HIGH_W-1:0];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) s4_q.valid <= 1'b0;
-    else s4_q.valid <= s3_q.valid;
-    s4_q.run       <= s3_q.run;
-    s4_q.prefill   <= s3_q.prefill;
-    s4_q.cfg_load  <= s3_q.cfg_load;
-    s4_q.boundary  <= s3_q.boundary;
-    s4_q.istart    <= s3_q.istart;
-    s4_q.epoch     <= s3_q.epoch;
-    s4_q.chip_step <= s3_q.chip_step;
-    s4_q.gen       <= s3_q.gen;
-    s4_q.rep       <= s3_q.rep;
-    s4_q.carr_idx  <= s3_q.carr_acc[CARR_W-1-:CIDX_W];
-    s4_q.carr_freq <= s3_q.carr_freq;
-    s4_q.chip      <= s3_q.prefill ? s3_q.prefill_chip : s3_q.chip;
-    s4_q.frac      <= s3_q.frac;
-    s4_q.rate      <= s3_q.rate;
-    s4_q.sec       <= s3_q.sec;
-    s4_q.integ     <= s3_q.integ;
-    s4_q.first     <= s3_q.first;
-    s4_q.sec_wipe  <= s3_q.sec_wipe;
-    s4_q.scp_low   <= product_low;
-    s4_q.scp_high  <= product_high;
-  end
-
-  // TICK REGISTER
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tick <= '0;
-    end else begin
-      tick <= '0;
-      if (s4_q.valid) tick.gen <= s4_q.gen;
-      tick.prefill  <= s4_q.valid && s4_q.prefill;
-      tick.cfg_load <= s4_q.valid && s4_q.cfg_load;
-      if (s4_q.valid && s4_q.prefill) tick.chip <= s4_q.chip;
-      if (s4_q.valid && s4_q.run) begin
-        tick.run       <= 1'b1;
-        tick.chip      <= s4_q.chip;
-        tick.frac      <= s4_q.frac;
-        tick.scp       <= s4_q.scp_low + {s4_q.scp_high, 16'd0};
-        tick.chip_step <= s4_q.chip_step;
-        tick.epoch     <= s4_q.epoch;
-        tick.sec_idx   <= s4_q.sec;
-        tick.sec_wipe  <= s4_q.sec_wipe;
-        tick.carr_idx  <= s4_q.carr_idx;
-        tick.acc       <= s4_q.integ;
-        tick.istart    <= s4_q.istart;
-        tick.dump      <= s4_q.boundary;
-        tick.first     <= s4_q.first;
-        tick.carr_freq <= s4_q.carr_freq;
-        tick.code_rate <= s4_q.rate;
-      end
+  always_comb begin
+    meas_rd_data = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (meas_rd_slot == SLOT_W'(s)) meas_rd_data = meas_q[s];
     end
   end
 
-  always_ff @(posedge clk) tick_cfg <= s4_q.rep;
+  // STAGE 4 AND TICK
+  lao_nco_tick u_tick (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s3_q    (s3_q),
+      .tick    (tick),
+      .tick_cfg(tick_cfg)
+  );
 
 endmodule

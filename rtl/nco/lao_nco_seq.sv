@@ -19,7 +19,8 @@ module lao_nco_seq
 
   logic [TIME_W-1:0] time_q;
   logic [TIME_W-1:0] sample_time;
-  logic              pop;
+  logic              take;
+  logic              ready_q;   // the next cycle may take a sample
   logic [ GAP_W-1:0] meas_gap;  // samples since the last measurement sample, saturating
   logic              meas_take;
 
@@ -27,9 +28,10 @@ module lao_nco_seq
   // has read every latch before the next measurement overwrites it.
   assign meas_take   = smp_in.meas && meas_gap == GAP_W'(MEAS_HOLDOFF);
 
-  // The next sample is taken in the cycle of slot 2, so samples can issue back to back.
-  assign pop         = smp_in.valid && (!seq_valid || seq_slot == SLOT_W'(SLOTS - 1));
-  assign smp_in.pop  = pop;
+  // The next sample is taken in the cycle of slot 2, so samples can issue back to back. Ready
+  // comes from a flop that is set for that cycle or for an idle sequencer out of reset.
+  assign take         = smp_in.valid && ready_q;
+  assign smp_in.ready = ready_q;
   assign sample_time = smp_in.tload ? time_load_value : time_q;
   assign time_now    = time_q;
 
@@ -39,13 +41,15 @@ module lao_nco_seq
       seq_slot  <= '0;
       seq_meas  <= 1'b0;
       seq_tload <= 1'b0;
+      ready_q   <= 1'b0;
       time_q    <= '0;
       meas_gap  <= GAP_W'(MEAS_HOLDOFF);
-    end else if (pop) begin
+    end else if (take) begin
       seq_valid <= 1'b1;
       seq_slot  <= '0;
       seq_meas  <= meas_take;
       seq_tload <= smp_in.tload;
+      ready_q   <= 1'b0;
       time_q    <= sample_time + TIME_W'(1);
       if (meas_take) begin
         meas_gap <= GAP_W'(1);
@@ -54,15 +58,17 @@ module lao_nco_seq
       end
     end else if (seq_valid && seq_slot != SLOT_W'(SLOTS - 1)) begin
       seq_slot <= seq_slot + SLOT_W'(1);
+      ready_q  <= seq_slot == SLOT_W'(SLOTS - 2);
     end else begin
       seq_valid <= 1'b0;
       seq_meas  <= 1'b0;
       seq_tload <= 1'b0;
+      ready_q   <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
+    if (take) begin
       seq_smp  <= smp_in.smp;
       seq_time <= sample_time;
     end

@@ -23,6 +23,17 @@ module lao_rep
   localparam int unsigned LANE_W = 64;  // one code of a word, one AXI4 beat
   localparam int unsigned SEC_CHIPS = 128;
 
+  // RESET
+  logic rst_n_q;
+
+  lao_reset #(
+      .STAGES(2)
+  ) u_reset (
+      .clk     (clk),
+      .rst_n_in(rst_n),
+      .rst_n   (rst_n_q)
+  );
+
   // RAM PORTS
   logic [     NUM_CH-1:0]                               ram_en;
   logic [     NUM_CH-1:0]                               ram_we;
@@ -61,7 +72,7 @@ module lao_rep
         .VEVL_TAPS_EN(VEVL_TAPS_EN)
     ) u_engine (
         .clk        (clk),
-        .rst_n      (rst_n),
+        .rst_n      (rst_n_q),
         .slot_valid (slot_in.slot.valid),
         .slot       (slot_in.slot.slot),
         .tick       (slot_in.tick[e]),
@@ -81,9 +92,10 @@ module lao_rep
   lao_rep_axi #(
       .NUM_CH(NUM_CH)
   ) u_axi (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .axi      (axi),
+      .clk       (clk),
+      .rst_n     (rst_n_q),
+      .rst_n_port(rst_n),
+      .axi       (axi),
       .code_idle(code_ctl.code_idle[NUM_CH-1:0]),
       .code_busy(code_ctl.code_busy[NUM_CH-1:0]),
       .wr_req   (wr_req),
@@ -116,11 +128,63 @@ module lao_rep
   logic [   CHAN_W-1:0] acq_chan;
   logic [2**CHAN_W-1:0] claim;  // padded so that every channel number indexes it
 
-  assign claim = (2 ** CHAN_W)'(track_claim);
-  assign acq_chan = acq_code.req_chan;
+  // ACQUISITION REQUEST BUFFER
+  // Requests wait in two entries until their channel's RAM is free, so that req_ready comes
+  // from a flop and no path runs from the request to it.
+  typedef struct packed {
+    logic [CHAN_W-1:0] chan;
+    logic [1:0]        code;
+    logic              sec;
+    logic [7:0]        word;
+  } acq_req_t;
+
+  localparam int unsigned ACQ_DEPTH = 2;
+
+  acq_req_t       acq_buf[ACQ_DEPTH];
+  acq_req_t       acq_head;
+  logic           acq_wr_ptr;
+  logic           acq_rd_ptr;
+  logic     [1:0] acq_count;
+  logic     [1:0] acq_count_next;
+  logic           acq_ready_q;
+  logic           acq_accept;
+  logic           acq_issue;
+
+  assign acq_accept     = acq_code.req_valid && acq_code.req_ready;
+  assign acq_head       = acq_buf[acq_rd_ptr];
+  assign acq_chan       = acq_head.chan;
   assign acq_valid_chan = acq_chan < CHAN_W'(NUM_CH);
-  assign acq_code.req_ready = rst_n && (acq_code.req_sec || !acq_valid_chan || !claim[acq_chan]);
-  assign acq_ram = acq_code.req_valid && acq_code.req_ready && !acq_code.req_sec && acq_valid_chan;
+  assign acq_issue      = acq_count != '0 && (acq_head.sec || !acq_valid_chan || !claim[acq_chan]);
+  assign acq_count_next = acq_count + 2'(acq_accept) - 2'(acq_issue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      acq_wr_ptr  <= 1'b0;
+      acq_rd_ptr  <= 1'b0;
+      acq_count   <= '0;
+      acq_ready_q <= 1'b0;
+    end else begin
+      if (acq_accept) acq_wr_ptr <= !acq_wr_ptr;
+      if (acq_issue) acq_rd_ptr <= !acq_rd_ptr;
+      acq_count   <= acq_count_next;
+      acq_ready_q <= acq_count_next != 2'(ACQ_DEPTH);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq_accept) begin
+      acq_buf[acq_wr_ptr] <= '{
+          chan: acq_code.req_chan,
+          code: acq_code.req_code,
+          sec: acq_code.req_sec,
+          word: acq_code.req_word
+      };
+    end
+  end
+
+  assign acq_code.req_ready = acq_ready_q && rst_n;
+  assign claim = (2 ** CHAN_W)'(track_claim);
+  assign acq_ram = acq_issue && !acq_head.sec && acq_valid_chan;
 
   assign wr_gnt = wr_req && !claim[wr_chan] && !(acq_ram && acq_chan == wr_chan);
   assign rd_gnt = rd_req && !claim[rd_chan] && !(acq_ram && acq_chan == rd_chan) &&
@@ -138,7 +202,7 @@ module lao_rep
       ram_we[c] = wr_here && wr_we;
       flush[c] = wr_here && wr_we;
       ram_addr[c] = track_claim[c] ? track_addr[c/SLOTS] :
-                    acq_here ? acq_code.req_word : wr_here ? wr_addr : rd_addr;
+                    acq_here ? acq_head.word : wr_here ? wr_addr : rd_addr;
     end
   end
 
@@ -177,31 +241,31 @@ module lao_rep
   logic [LANE_W-1:0] acq1_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       acq1_valid         <= 1'b0;
       acq_code.rsp_valid <= 1'b0;
     end else begin
-      acq1_valid         <= acq_code.req_valid && acq_code.req_ready;
+      acq1_valid         <= acq_issue;
       acq_code.rsp_valid <= acq1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    acq1_sec          <= acq_code.req_sec;
+    acq1_sec          <= acq_head.sec;
     acq1_in_build     <= acq_valid_chan;
     acq1_chan         <= acq_chan;
-    acq1_code         <= acq_code.req_code;
-    acq1_half         <= acq_code.req_word[0];
+    acq1_code         <= acq_head.code;
+    acq1_half         <= acq_head.word[0];
     acq_code.rsp_data <= acq1_data;
   end
 
   always_comb begin
-    if (!acq1_in_build) begin
-      acq1_data = '0;
-    end else if (acq1_sec) begin
-      acq1_data = sec_q[acq1_chan][acq1_code][LANE_W*acq1_half+:LANE_W];
-    end else begin
-      acq1_data = ram_rdata[acq1_chan][LANE_W*acq1_code+:LANE_W];
+    acq1_data = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (acq1_in_build && acq1_chan == CHAN_W'(c)) begin
+        acq1_data = acq1_sec ? sec_q[c][acq1_code][LANE_W*acq1_half+:LANE_W] :
+                               ram_rdata[c][LANE_W*acq1_code+:LANE_W];
+      end
     end
   end
 
@@ -215,7 +279,7 @@ module lao_rep
   logic [       1:0] sec1_code;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       sec1_valid       <= 1'b0;
       sec_rd.rsp_valid <= 1'b0;
     end else begin

@@ -142,6 +142,7 @@ module lao_rep_engine
   logic     [   STEP_W-1:0]                                s1_phase;
   logic     [NUM_CODES-1:0][    SEC_W-1:0]                 s1_sec_idx;
   logic                                                    s1_sec_wipe;
+  logic     [    SLOTS-1:0]                                s1_claim;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,6 +151,7 @@ module lao_rep_engine
       s1_active   <= 1'b0;
       s1_cfg_load <= 1'b0;
       s1_slot     <= '0;
+      s1_claim    <= '0;
       ram_claim   <= '0;
     end else begin
       s1_valid    <= slot_valid && slot < SLOT_W'(SLOTS);
@@ -158,8 +160,9 @@ module lao_rep_engine
       s1_cfg_load <= slot_valid && tick.cfg_load;
       s1_slot     <= slot;
       for (int j = 0; j < SLOTS; j++) begin
-        ram_claim[j] <= slot_valid && (tick.run || tick.prefill) && slot == SLOT_W'(j);
+        s1_claim[j] <= slot_valid && (tick.run || tick.prefill) && slot == SLOT_W'(j);
       end
+      ram_claim <= s1_claim;
     end
   end
 
@@ -184,8 +187,8 @@ module lao_rep_engine
     end
   end
 
-  // STAGE 1: TAP CHIPS AND WINDOW UPDATE
-  logic     [          1:0]                           ch;
+  // STAGE 1: TAP CHIPS
+  logic     [   SLOT_W-1:0]                           ch;
   rep_cfg_t                                           ccfg;
   logic     [   CHIP_W-1:0]                           last_chip;
   logic     [    LEN_W-1:0]                           code_len;
@@ -194,25 +197,23 @@ module lao_rep_engine
   logic     [  NUM_POS-1:0][   CHIP_W-1:0]            pos_chip;
   logic     [NUM_AHEAD-1:0][   CHIP_W-1:0]            ahead_chip;
   logic     [NUM_AHEAD-1:0]                           ahead_need;
-  logic     [NUM_AHEAD-1:0][  ENTRIES-1:0]            ahead_hit;
-  logic     [  ENTRIES-1:0]                           entry_keep;
-  logic                                               fetch;
-  logic                                               fetch_head;
-  logic     [  WADDR_W-1:0]                           fetch_word;
-  logic     [  ENTRIES-1:0]                           fill_entry;
-  logic     [  ENTRIES-1:0]                           eff_valid;
-  logic     [  ENTRIES-1:0][  WADDR_W-1:0]            eff_tag;
   logic     [  NUM_POS-1:0]                           pos_head;
-  logic     [  NUM_POS-1:0]                           pos_entry;
-  logic     [  NUM_POS-1:0]                           pos_found;
   logic     [  NUM_POS-1:0][NUM_CODES-1:0][SEC_W-1:0] pos_sec;
   logic     [  NUM_CLS-1:0][          1:0]            cls_pos;
   logic     [      OFF_W:0]                           sum_fb;
   logic     [      OFF_W:0]                           sum_sb;
   logic     [      OFF_W:0]                           sum_vel;
 
+  // Slot numbers are compared with each of the three channels rather than used as an index, so
+  // the unused code 3 selects none.
+  always_comb begin
+    ccfg = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (s1_slot == SLOT_W'(j)) ccfg = cfg_q[j];
+    end
+  end
+
   assign ch          = s1_slot;
-  assign ccfg        = cfg_q[ch];
   assign code_len    = ccfg.code_len;
   assign last_chip   = CHIP_W'(code_len - 1'b1);
   assign wrap_back   = s1_chip == '0;
@@ -242,8 +243,88 @@ module lao_rep_engine
     for (int m = 0; m < NUM_AHEAD; m++) begin
       ahead_need[m] = s1_active && code_len > LEN_W'(HEAD_CHIPS) &&
                       ahead_chip[m] >= CHIP_W'(HEAD_CHIPS);
+    end
+    for (int p = 0; p < NUM_POS; p++) begin
+      pos_head[p] = pos_chip[p] < CHIP_W'(HEAD_CHIPS);
+    end
+  end
+
+  // WINDOW STAGE REGISTERS
+  // The window lookup and the fetch decision take a stage of their own. The channel's next
+  // visit reads the window state three cycles later, after stage 2 has written it.
+  logic                                               w_valid;
+  logic                                               w_run;
+  logic                                               w_active;
+  logic     [   SLOT_W-1:0]                           w_ch;
+  logic     [  NUM_POS-1:0][   CHIP_W-1:0]            w_pos_chip;
+  logic     [NUM_AHEAD-1:0][   CHIP_W-1:0]            w_ahead_chip;
+  logic     [NUM_AHEAD-1:0]                           w_ahead_need;
+  logic     [  NUM_POS-1:0]                           w_pos_head;
+  logic     [  NUM_POS-1:0][NUM_CODES-1:0][SEC_W-1:0] w_pos_sec;
+  logic     [  NUM_CLS-1:0][          1:0]            w_cls_pos;
+  logic                                               w_sec_wipe;
+  logic     [   STEP_W-1:0]                           w_phase;
+  logic     [    LVL_W-1:0]                           w_outer;
+  logic     [    LVL_W-1:0]                           w_inner;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid  <= 1'b0;
+      w_run    <= 1'b0;
+      w_active <= 1'b0;
+    end else begin
+      w_valid  <= s1_valid;
+      w_run    <= s1_run;
+      w_active <= s1_active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    w_ch         <= ch;
+    w_pos_chip   <= pos_chip;
+    w_ahead_chip <= ahead_chip;
+    w_ahead_need <= ahead_need;
+    w_pos_head   <= pos_head;
+    w_pos_sec    <= pos_sec;
+    w_cls_pos    <= cls_pos;
+    w_sec_wipe   <= s1_sec_wipe;
+    w_phase      <= s1_phase;
+    w_outer      <= ccfg.lvl_outer;
+    w_inner      <= ccfg.lvl_inner;
+  end
+
+  // WINDOW STAGE: LOOKUP AND FETCH
+  logic     [NUM_AHEAD-1:0][  ENTRIES-1:0]            ahead_hit;
+  logic     [  ENTRIES-1:0]                           entry_keep;
+  logic                                               fetch;
+  logic                                               fetch_head;
+  logic     [  WADDR_W-1:0]                           fetch_word;
+  logic     [  ENTRIES-1:0]                           fill_entry;
+  logic     [  ENTRIES-1:0]                           eff_valid;
+  logic     [  ENTRIES-1:0][  WADDR_W-1:0]            eff_tag;
+  logic     [  NUM_POS-1:0]                           pos_entry;
+  logic     [  NUM_POS-1:0]                           pos_found;
+  logic                                               cur_head_valid;
+  logic     [  ENTRIES-1:0]                           cur_entry_valid;
+  logic     [  ENTRIES-1:0][  WADDR_W-1:0]            cur_entry_tag;
+
+  always_comb begin
+    cur_head_valid  = 1'b0;
+    cur_entry_valid = '0;
+    cur_entry_tag   = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (w_ch == SLOT_W'(j)) begin
+        cur_head_valid  = head_valid_q[j];
+        cur_entry_valid = entry_valid_q[j];
+        cur_entry_tag   = entry_tag_q[j];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NUM_AHEAD; m++) begin
       for (int n = 0; n < ENTRIES; n++) begin
-        ahead_hit[m][n] = entry_valid_q[ch][n] && entry_tag_q[ch][n] == ahead_chip[m][CHIP_W-1:6];
+        ahead_hit[m][n] = cur_entry_valid[n] && cur_entry_tag[n] == w_ahead_chip[m][CHIP_W-1:6];
       end
     end
   end
@@ -258,12 +339,12 @@ module lao_rep_engine
     fill_entry = '0;
     entry_keep = '0;
     for (int m = 0; m < NUM_AHEAD; m++) begin
-      entry_keep |= ahead_need[m] ? ahead_hit[m] : '0;
+      entry_keep |= w_ahead_need[m] ? ahead_hit[m] : '0;
     end
     for (int r = 0; r < NUM_AHEAD; r++) begin
-      if (!fetch && ahead_need[FETCH_ORDER[r]] && ahead_hit[FETCH_ORDER[r]] == '0) begin
+      if (!fetch && w_ahead_need[FETCH_ORDER[r]] && ahead_hit[FETCH_ORDER[r]] == '0) begin
         fetch      = 1'b1;
-        fetch_word = ahead_chip[FETCH_ORDER[r]][CHIP_W-1:6];
+        fetch_word = w_ahead_chip[FETCH_ORDER[r]][CHIP_W-1:6];
       end
     end
     if (fetch) begin
@@ -275,7 +356,7 @@ module lao_rep_engine
         fetch = 1'b0;
       end
     end
-    if (!fetch && s1_active && !head_valid_q[ch]) begin
+    if (!fetch && w_active && !cur_head_valid) begin
       fetch      = 1'b1;
       fetch_head = 1'b1;
       fetch_word = '0;
@@ -286,24 +367,23 @@ module lao_rep_engine
     ram_rd   = '0;
     ram_addr = fetch_word;
     for (int j = 0; j < SLOTS; j++) begin
-      ram_rd[j] = fetch && ch == 2'(j);
+      ram_rd[j] = fetch && w_ch == SLOT_W'(j);
     end
   end
 
   // lookup with the word fetched now, which stage 2 takes straight from the RAM
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
-      eff_valid[n] = fill_entry[n] || entry_valid_q[ch][n];
-      eff_tag[n]   = fill_entry[n] ? fetch_word : entry_tag_q[ch][n];
+      eff_valid[n] = fill_entry[n] || cur_entry_valid[n];
+      eff_tag[n]   = fill_entry[n] ? fetch_word : cur_entry_tag[n];
     end
     for (int p = 0; p < NUM_POS; p++) begin
       logic [1:0] hit;
       for (int n = 0; n < ENTRIES; n++) begin
-        hit[n] = eff_valid[n] && eff_tag[n] == pos_chip[p][CHIP_W-1:6];
+        hit[n] = eff_valid[n] && eff_tag[n] == w_pos_chip[p][CHIP_W-1:6];
       end
-      pos_head[p]  = pos_chip[p] < CHIP_W'(HEAD_CHIPS);
       pos_entry[p] = !hit[0];
-      pos_found[p] = pos_head[p] ? (head_valid_q[ch] || fetch_head) : |hit;
+      pos_found[p] = w_pos_head[p] ? (cur_head_valid || fetch_head) : |hit;
     end
   end
 
@@ -347,7 +427,7 @@ module lao_rep_engine
   // STAGE 2 REGISTERS
   logic                                         s2_valid;
   logic                                         s2_run;
-  logic [        1:0]                           s2_ch;
+  logic [ SLOT_W-1:0]                           s2_ch;
   logic                                         s2_fetch_head;
   logic [ENTRIES-1:0]                           s2_fill_entry;
   logic [WADDR_W-1:0]                           s2_fetch_word;
@@ -369,27 +449,27 @@ module lao_rep_engine
       s2_fetch_head <= 1'b0;
       s2_fill_entry <= '0;
     end else begin
-      s2_valid      <= s1_valid;
-      s2_run        <= s1_run;
+      s2_valid      <= w_valid;
+      s2_run        <= w_run;
       s2_fetch_head <= fetch_head;
       s2_fill_entry <= fill_entry;
     end
   end
 
   always_ff @(posedge clk) begin
-    s2_ch         <= ch;
+    s2_ch         <= w_ch;
     s2_fetch_word <= fetch_word;
-    s2_pos_head   <= pos_head;
+    s2_pos_head   <= w_pos_head;
     s2_pos_entry  <= pos_entry;
     s2_pos_found  <= pos_found;
-    s2_pos_sec    <= pos_sec;
-    s2_sec_wipe   <= s1_sec_wipe;
-    s2_cls_pos    <= cls_pos;
-    s2_phase      <= s1_phase;
-    s2_outer      <= ccfg.lvl_outer;
-    s2_inner      <= ccfg.lvl_inner;
+    s2_pos_sec    <= w_pos_sec;
+    s2_sec_wipe   <= w_sec_wipe;
+    s2_cls_pos    <= w_cls_pos;
+    s2_phase      <= w_phase;
+    s2_outer      <= w_outer;
+    s2_inner      <= w_inner;
     for (int p = 0; p < NUM_POS; p++) begin
-      s2_pos_bit[p] <= pos_chip[p][5:0];
+      s2_pos_bit[p] <= w_pos_chip[p][5:0];
     end
   end
 
@@ -400,15 +480,33 @@ module lao_rep_engine
   logic [  NUM_POS-1:0][ NUM_CODES-1:0] pos_chips;
   logic [  NUM_CLS-1:0][   SCIDX_W-1:0] cls_sc;
   logic [          2:0][    STEP_W-1:0] step;
+  logic [  ENTRIES-1:0][    WORD_W-1:0] cur_data;
+  logic [NUM_CODES-1:0][HEAD_CHIPS-1:0] cur_head;
+  logic [NUM_CODES-1:0][ SEC_CHIPS-1:0] cur_sec;
 
-  assign rdata = ram_rdata[s2_ch];
+  always_comb begin
+    rdata    = '0;
+    cur_data = '0;
+    cur_head = '0;
+    cur_sec  = '0;
+    step     = '0;
+    for (int j = 0; j < SLOTS; j++) begin
+      if (s2_ch == SLOT_W'(j)) begin
+        rdata    = ram_rdata[j];
+        cur_data = entry_data_q[j];
+        cur_head = head_q[j];
+        cur_sec  = sec_code[j];
+        step     = sc_step_q[j];
+      end
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < ENTRIES; n++) begin
-      entry_word[n] = s2_fill_entry[n] ? rdata : entry_data_q[s2_ch][n];
+      entry_word[n] = s2_fill_entry[n] ? rdata : cur_data[n];
     end
     for (int k = 0; k < NUM_CODES; k++) begin
-      head_word[k] = s2_fetch_head ? rdata[LANE_W*k+:HEAD_CHIPS] : head_q[s2_ch][k];
+      head_word[k] = s2_fetch_head ? rdata[LANE_W*k+:HEAD_CHIPS] : cur_head[k];
     end
     for (int p = 0; p < NUM_POS; p++) begin
       for (int k = 0; k < NUM_CODES; k++) begin
@@ -417,14 +515,13 @@ module lao_rep_engine
         logic [LANE_W-1:0] lane;
         lane = entry_word[s2_pos_entry[p]][LANE_W*k+:LANE_W];
         prim = s2_pos_head[p] ? head_word[k][s2_pos_bit[p][2:0]] : lane[s2_pos_bit[p]];
-        sec = sec_code[s2_ch][k][s2_pos_sec[p][k]];
+        sec = cur_sec[k][s2_pos_sec[p][k]];
         pos_chips[p][k] = prim ^ (s2_sec_wipe && sec);
       end
     end
   end
 
   assign window_miss = s2_run && s2_pos_found != '1;
-  assign step = sc_step_q[s2_ch];
 
   always_comb begin
     cls_sc[CLS_P]     = sc_index(s2_phase);
@@ -495,6 +592,14 @@ module lao_rep_engine
   end
 
   // STAGE 3: REPLICAS
+  // The tap chip position is 0 to 2, so position 3 picks chip i + 1 rather than reading past the
+  // three positions.
+  function automatic chips_t pick_chips(input logic [NUM_POS-1:0][NUM_CODES-1:0] chips,
+                                        input logic [1:0] pos);
+    if (pos[1]) return chips[2];
+    return pos[0] ? chips[1] : chips[0];
+  endfunction
+
   for (genvar tap = 0; tap < NUM_TAPS_MAX; tap++) begin : g_tap
     if (TAP_MASK[tap]) begin : g_present
       localparam int unsigned CLS = tap_class(TAP_W'(tap));
@@ -503,8 +608,8 @@ module lao_rep_engine
         if (!rst_n) begin
           replica[tap] <= '0;
         end else if (s3_run) begin
-          replica[tap] <= make_replica(TAP_W'(tap), s3_pos_chips[s3_cls_pos[CLS]], s3_cls_sc[CLS],
-                                       s3_outer, s3_inner);
+          replica[tap] <= make_replica(TAP_W'(tap), pick_chips(s3_pos_chips, s3_cls_pos[CLS]),
+                                       s3_cls_sc[CLS], s3_outer, s3_inner);
         end else begin
           replica[tap] <= '0;
         end

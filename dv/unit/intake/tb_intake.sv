@@ -23,7 +23,7 @@ module tb_intake;
   lao_sample_if sample ();
   lao_intake_csr_if csr ();
 
-  assign sample.pop = pop;
+  assign sample.ready = pop;
 
   lao_intake dut (
     .clk        (clk),

@@ -1013,7 +1013,7 @@ module tb_nco;
 
   // HANDSHAKES TAKEN AT THE NEXT EDGE
   task automatic sample_handshakes();
-    if (smp.pop) begin
+    if (smp.valid && smp.ready) begin
       issued_t s;
       if (fifo.size() == 0) begin
         fail($sformatf("cycle %0d: pop of an empty intake", cycle));
@@ -1028,7 +1028,7 @@ module tb_nco;
         void'(fifo.pop_front());
       end
     end
-    if (ctl.time_now != time_counter && !smp.pop) begin
+    if (ctl.time_now != time_counter && !(smp.valid && smp.ready)) begin
       fail($sformatf("cycle %0d: time_now %0d, expected %0d", cycle, ctl.time_now, time_counter));
     end
     if (ctl.req_valid && ctl.req_ready) req_hist.push_back('{cycle: cycle, req: ctl.req});

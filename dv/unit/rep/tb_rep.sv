@@ -613,7 +613,8 @@ module tb;
     sec.req_code  = '0;
   end
 
-  // acquisition reads of idle channels, answered two cycles after acceptance
+  // acquisition reads of idle channels, answered in order two to six cycles after acceptance,
+  // as each waits for its channel's RAM
   initial begin
     logic [63:0] want[$];
     int          due [$];
@@ -632,7 +633,7 @@ module tb;
           acq_checked++;
         end
         if (acq.rsp_valid) begin
-          if (due.size() == 0 || due[0] != cyc) fail("acquisition response out of turn");
+          if (due.size() == 0 || cyc < due[0]) fail("acquisition response out of turn");
           else if (acq.rsp_data !== want[0]) begin
             fail($sformatf("acquisition read %h, expected %h", acq.rsp_data, want[0]));
           end
@@ -640,7 +641,7 @@ module tb;
             void'(want.pop_front());
             void'(due.pop_front());
           end
-        end else if (due.size() != 0 && due[0] <= cyc) begin
+        end else if (due.size() != 0 && due[0] + 4 <= cyc) begin
           fail("acquisition response missing");
           void'(want.pop_front());
           void'(due.pop_front());
@@ -767,7 +768,7 @@ module tb;
     end
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
 
-    // access in the first cycle after reset
+    // access in the first cycle that the reset section allows
     repeat (3) @(posedge clk);
     random_payload(0, 1, data, strb);
     axi.awvalid <= 1;
@@ -781,10 +782,14 @@ module tb;
     if (axi.awready !== 1'b0 || axi.arready !== 1'b0 || axi.wready !== 1'b0) begin
       fail("ready high in reset");
     end
+    // rst_n is first sampled high at E0, the ready outputs rise after E2 and the addresses are
+    // accepted at E3
     rst_n <= 1;
+    repeat (2) @(posedge clk);
+    if (axi.awready !== 1'b0 || axi.arready !== 1'b0) fail("ready before E2");
     @(posedge clk);
-    if (axi.awready !== 1'b1 || axi.arready !== 1'b1)
-      fail("no acceptance in the first cycle after reset");
+    if (axi.awready !== 1'b1 || axi.arready !== 1'b1) fail("no ready after E2");
+    @(posedge clk);
     axi.awvalid <= 0;
     axi.arvalid <= 0;
     axi.wvalid  <= 1;

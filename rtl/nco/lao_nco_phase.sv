@@ -1,0 +1,151 @@
+// Phase of one sample: start load, rate changes, slew, wraps and integration settings.
+module lao_nco_phase
+  import lao_pkg::*;
+  import lao_nco_pkg::*;
+(
+    input  stage2_t s2,
+    output stage3_t s3
+);
+
+  state_t                                 base;
+  logic signed [   SLEW_W-1:0]            slew;
+  logic signed [   FRAC_W+1:0]            slewed;
+  logic signed [          1:0]            chip_carry;
+  logic        [   CHIP_W-1:0]            chip_up;
+  logic        [   CHIP_W-1:0]            chip_down;
+  logic        [   CHIP_W-1:0]            chip_s;
+  logic                                   wrap_up;
+  logic                                   wrap_down;
+  logic        [  EPOCH_W-1:0]            epochs_up;
+  logic        [  EPOCH_W-1:0]            epochs_down;
+  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_w;
+  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_s;
+  logic        [NUM_CODES-1:0][  SEC_W:0] sec_sum;
+  logic                                   sync_apply;
+  logic                                   sync_s;
+  logic                                   wipe_s;
+  logic                                   data_en_s;
+  logic        [   NINT_W-1:0]            n_pend_s;
+  logic        [   NINT_W-1:0]            n_cur_s;
+  rep_cfg_t                               rep_s;
+
+  always_comb begin
+    base = s2.state;
+    if (s2.start) begin
+      base.carr_acc  = {CYCLE_W'(0), s2.cfg.carr_phase};
+      base.carr_freq = s2.cfg.carr_freq;
+      base.chip      = s2.cfg.code_chip;
+      base.frac      = s2.cfg.code_frac;
+      base.rate      = s2.cfg.code_rate;
+      base.epoch     = 1'b0;
+      base.step      = 1'b0;
+      base.epochs    = '0;
+      base.sec       = s2.cfg.sec_valid ? s2.cfg.sec_phase : '0;
+      base.code_len  = s2.cfg.rep.code_len;
+      base.sec_len   = s2.cfg.rep.sec_len;
+      base.integ     = 1'b0;
+      base.first     = 1'b1;
+      base.sec_wipe  = s2.cfg.sec_valid;
+      base.sync      = s2.cfg.sync_en && !s2.cfg.sec_valid;
+      base.data_en   = s2.cfg.data_en;
+      base.ratio     = s2.cfg.rep.ratio;
+      base.n_pend    = s2.cfg.n_int;
+      base.n_cur     = base.sync ? NINT_W'(1) : s2.cfg.n_int;
+    end
+
+    // rates in force from this sample
+    if (s2.retune) begin
+      base.carr_freq = s2.cfg.carr_freq;
+      base.rate      = s2.cfg.code_rate;
+    end else if (s2.apply) begin
+      base.carr_freq = s2.upd.carr_freq;
+      base.rate      = s2.upd.code_rate;
+    end
+    if (s2.apply && s2.upd.half_cycle) base.carr_acc = base.carr_acc + (64'd1 << (CARR_W - 1));
+
+    // slew on the extended phase
+    slew = '0;
+    if (s2.retune) slew = s2.cfg.slew;
+    else if (s2.apply) slew = s2.upd.slew;
+    slewed     = $signed({2'b00, base.frac}) + ($signed(slew) <<< 8);
+    chip_carry = slewed[FRAC_W+1:FRAC_W];
+    chip_up    = ({1'b0, base.chip} == base.code_len - LEN_W'(1)) ? '0 : base.chip + CHIP_W'(1);
+    chip_down  = (base.chip == '0) ? CHIP_W'(base.code_len - LEN_W'(1)) : base.chip - CHIP_W'(1);
+    wrap_up    = (chip_carry == 2'sd1) && ({1'b0, base.chip} == base.code_len - LEN_W'(1));
+    wrap_down  = (chip_carry == -2'sd1) && (base.chip == '0);
+    unique case (chip_carry)
+      2'sd1:   chip_s = chip_up;
+      -2'sd1:  chip_s = chip_down;
+      default: chip_s = base.chip;
+    endcase
+
+    // both neighbours of the count are formed beside the slew add, so only a select follows it
+    epochs_up   = base.epochs + EPOCH_W'(1);
+    epochs_down = base.epochs - EPOCH_W'(1);
+
+    // secondary indices follow the wraps, then the sync adjustment
+    // a sync report only counts while the channel is still searching for the secondary phase
+    sync_apply  = s2.apply && s2.upd.sync && base.sync;
+    for (int k = 0; k < NUM_CODES; k++) begin
+      sec_w[k] = base.sec[k];
+      if (wrap_up) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b1);
+      if (wrap_down) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b0);
+      sec_sum[k] = {1'b0, sec_w[k]} + {1'b0, s2.upd.sec_adj[k]};
+      sec_s[k]   = sec_w[k];
+      if (sync_apply) begin
+        sec_s[k] = (sec_sum[k] >= (SEC_W + 1)'(base.sec_len[k])) ?
+            SEC_W'(sec_sum[k] - (SEC_W + 1)'(base.sec_len[k])) : SEC_W'(sec_sum[k]);
+      end
+    end
+
+    // integration settings after this sample
+    sync_s    = sync_apply ? 1'b0 : base.sync;
+    wipe_s    = sync_apply ? 1'b1 : base.sec_wipe;
+    data_en_s = s2.commit ? s2.cfg.data_en : base.data_en;
+    n_pend_s  = s2.commit ? s2.cfg.n_int : base.n_pend;
+    n_cur_s   = base.n_cur;
+    if (s2.boundary && !sync_s && aligned(n_pend_s, sec_s, data_en_s)) n_cur_s = n_pend_s;
+
+    rep_s = s2.cfg.rep;
+    if (!s2.start && !s2.prefill) begin
+      rep_s.code_len = base.code_len;
+      rep_s.sec_len  = base.sec_len;
+    end
+
+    s3.valid = s2.valid;
+    s3.slot = s2.slot;
+    s3.meas = s2.meas;
+    s3.run = s2.run;
+    s3.prefill = s2.prefill;
+    s3.cfg_load = s2.cfg_load;
+    s3.boundary = s2.boundary;
+    s3.istart = s2.boundary || s2.begin_integ;
+    // a backward slew across the wrap moves the sample back into the old code period
+    s3.epoch = base.epoch && !wrap_down;
+    s3.chip_step = s2.start ? 3'sd0 :
+        $signed({2'b00, base.step}) + $signed({chip_carry[1], chip_carry});
+    s3.gen = s2.gen;
+    s3.prefill_chip = s2.cfg.code_chip;
+    s3.rep = rep_s;
+    s3.carr_acc = base.carr_acc;
+    s3.carr_freq = base.carr_freq;
+    s3.chip = chip_s;
+    s3.frac = slewed[FRAC_W-1:0];
+    s3.rate = base.rate;
+    s3.epochs = wrap_up ? epochs_up : (wrap_down ? epochs_down : base.epochs);
+    s3.e_start = base.epochs;
+    s3.sec = sec_s;
+    s3.code_len = base.code_len;
+    s3.sec_len = base.sec_len;
+    s3.n_cur = n_cur_s;
+    s3.n_pend = n_pend_s;
+    s3.e_end = base.e_end;
+    s3.integ = base.integ || s2.begin_integ;
+    s3.first = s2.commit ? 1'b1 : (s2.boundary ? 1'b0 : base.first);
+    s3.sec_wipe = wipe_s;
+    s3.sync = sync_s;
+    s3.data_en = data_en_s;
+    s3.ratio = s2.commit ? s2.cfg.rep.ratio : base.ratio;
+  end
+
+endmodule

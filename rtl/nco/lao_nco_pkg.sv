@@ -1,0 +1,96 @@
+// Channel state and pipeline records of the NCO lane.
+package lao_nco_pkg;
+  import lao_pkg::*;
+
+  // Phase and integration state of one channel, as the next sample will see it.
+  typedef struct packed {
+    logic [CYCLE_W+CARR_W-1:0]          carr_acc;
+    logic signed [CARR_W-1:0]           carr_freq;
+    logic [CHIP_W-1:0]                  chip;
+    logic [FRAC_W-1:0]                  frac;
+    logic [RATE_W-1:0]                  rate;
+    logic                               epoch;      // next sample starts a code period
+    logic                               step;       // chip carry of the last advance
+    logic [EPOCH_W-1:0]                 epochs;
+    logic [NUM_CODES-1:0][SEC_W-1:0]    sec;
+    logic [LEN_W-1:0]                   code_len;
+    logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
+    logic [NINT_W-1:0]                  n_cur;
+    logic [NINT_W-1:0]                  n_pend;
+    logic [EPOCH_W-1:0]                 e_end;      // E0 + N
+    logic                               integ;
+    logic                               first;
+    logic                               sec_wipe;
+    logic                               sync;
+    logic                               data_en;
+    logic [RATIO_W-1:0]                 ratio;
+  } state_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SLOT_W-1:0] slot;
+    logic              meas;
+    logic              run;
+    logic              start;
+    logic              prefill;
+    logic              cfg_load;
+    logic              boundary;
+    logic              commit;
+    logic              retune;
+    logic              apply;
+    logic              begin_integ;
+    logic [GEN_W-1:0]  gen;
+    state_t            state;
+    chan_cfg_t         cfg;
+    upd_t              upd;
+  } stage2_t;
+
+  typedef struct packed {
+    logic                               valid;
+    logic [SLOT_W-1:0]                  slot;
+    logic                               meas;
+    logic                               run;
+    logic                               prefill;
+    logic                               cfg_load;
+    logic                               boundary;
+    logic                               istart;
+    logic                               epoch;
+    logic signed [2:0]                  chip_step;
+    logic [GEN_W-1:0]                   gen;
+    logic [CHIP_W-1:0]                  prefill_chip;
+    rep_cfg_t                           rep;
+    logic [CYCLE_W+CARR_W-1:0]          carr_acc;
+    logic signed [CARR_W-1:0]           carr_freq;
+    logic [CHIP_W-1:0]                  chip;
+    logic [FRAC_W-1:0]                  frac;
+    logic [RATE_W-1:0]                  rate;
+    logic [EPOCH_W-1:0]                 epochs;
+    logic [EPOCH_W-1:0]                 e_start;       // E0 of an integration that starts here
+    logic [NUM_CODES-1:0][SEC_W-1:0]    sec;
+    logic [LEN_W-1:0]                   code_len;
+    logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
+    logic [NINT_W-1:0]                  n_cur;
+    logic [NINT_W-1:0]                  n_pend;
+    logic [EPOCH_W-1:0]                 e_end;
+    logic                               integ;
+    logic                               first;
+    logic                               sec_wipe;
+    logic                               sync;
+    logic                               data_en;
+    logic [RATIO_W-1:0]                 ratio;
+  } stage3_t;
+
+  function automatic logic aligned(input logic [NINT_W-1:0] n,
+                                   input logic [NUM_CODES-1:0][SEC_W-1:0] sec, input logic data_en);
+    logic [SEC_W-1:0] mask;
+    mask = SEC_W'(n - NINT_W'(1));
+    return !data_en || (((sec[CODE_AI] & mask) == '0) && ((sec[CODE_BI] & mask) == '0));
+  endfunction
+
+  function automatic logic [SEC_W-1:0] sec_step(input logic [SEC_W-1:0] sec,
+                                                input logic [SECLEN_W-1:0] len, input logic up);
+    if (up) return ({1'b0, sec} == len - SECLEN_W'(1)) ? '0 : sec + SEC_W'(1);
+    return (sec == '0) ? SEC_W'(len - SECLEN_W'(1)) : sec - SEC_W'(1);
+  endfunction
+
+endpackage
