@@ -207,6 +207,39 @@ module lao_nco_chk
   a_bus_slot_range :
   assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
 
+  // SLOT SERVICE
+  // The same properties as the slot sequence proof: served holds the slots of the current sample
+  // seen so far, so every slot follows exactly the slots below it.
+  logic             took_q;
+  logic [SLOTS-1:0] served_q;
+  logic [SLOTS-1:0] slot_bit;
+
+  assign slot_bit = seq_valid ? SLOTS'(1) << seq_slot : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      took_q   <= 1'b0;
+      served_q <= '0;
+    end else begin
+      took_q   <= take;
+      served_q <= (seq_valid && seq_slot == SLOT_W'(SLOTS - 1)) ? '0 : served_q | slot_bit;
+    end
+  end
+
+  a_slot_in_turn :
+  assert property (@(posedge clk)
+    !rst_n || !seq_valid || served_q == SLOTS'((1 << seq_slot) - 1));
+  a_no_gap :
+  assert property (@(posedge clk) !rst_n || served_q == '0 || seq_valid);
+  a_take_starts :
+  assert property (@(posedge clk) !rst_n || !took_q || (seq_valid && seq_slot == '0));
+  a_start_taken :
+  assert property (@(posedge clk) !rst_n || !(seq_valid && seq_slot == '0) || took_q);
+  a_each_slot_once_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |=> seq_valid && seq_slot == 2'd0 ##1 seq_valid && seq_slot == 2'd1
+             ##1 seq_valid && seq_slot == 2'd2);
+
   // SAMPLE HANDSHAKE
   // The sequencer takes one sample every three cycles at most, and is ready whenever idle.
   a_take_spacing :

@@ -23,12 +23,21 @@ module lao_nco_fv
   localparam int unsigned OPEN_W = 4;
 
   // RESET
+  // The unit registers its reset twice, so the harness follows the registered copy. Its checks
+  // start once that copy has been low, because the reset stages start from any value.
   logic first = 1'b1;
+  logic rst_port;
   logic rst_n;
+  logic reset_seen = 1'b0;
 
   always_ff @(posedge clk) first <= 1'b0;
 
-  assign rst_n = !first && !reset_pick;
+  assign rst_port = !first && !reset_pick;
+  assign rst_n    = u_nco.rst_n_q && reset_seen;
+
+  always_ff @(posedge clk) begin
+    if (!u_nco.rst_n_q) reset_seen <= 1'b1;
+  end
 
   // DUT
   lao_sample_if smp_bus ();
@@ -51,7 +60,7 @@ module lao_nco_fv
       .NUM_ENGINES(NUM_ENGINES)
   ) u_nco (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_port),
       .smp_in  (smp_bus),
       .slot_out(slot_bus),
       .ctl     (ctl_bus),
@@ -129,9 +138,9 @@ module lao_nco_fv
   cover property (@(posedge clk) rst_n && accept && rsp_valid && tracking);
 
   // INDUCTION HELPER
-  // The unit answers in the cycle after it takes a request, so an open request is always the one
-  // being answered.
+  // The unit answers two cycles after it takes a request, so an open request is either waiting
+  // for its engine pick or being answered.
   a_open_answered :
-  assert property (@(posedge clk) !rst_n || open == OPEN_W'(rsp_valid));
+  assert property (@(posedge clk) !rst_n || open == OPEN_W'(u_nco.rsp_pend) + OPEN_W'(rsp_valid));
 
 endmodule

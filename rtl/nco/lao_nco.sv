@@ -99,7 +99,7 @@ module lao_nco
   end
 
   assign ctl.req_ready = ready_q && rst_n;
-  assign req_accept    = ctl.req_valid && ready_q;
+  assign req_accept    = ctl.req_valid && ctl.req_ready;
   assign req_place     = place_of(ctl.req.chan);
   assign upd_place     = place_of(upd.upd.chan);
 

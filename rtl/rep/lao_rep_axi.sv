@@ -141,7 +141,7 @@ module lao_rep_axi
 
   assign aw_dec      = decode(axi.awaddr[19:3], axi.awlen, axi.awsize, axi.awburst);
   assign axi.awready = awready_q && rst_n_port;
-  assign aw_fire     = axi.awvalid && awready_q;
+  assign aw_fire     = axi.awvalid && axi.awready;
   assign code_busy   = busy_q;
 
   always_comb begin
@@ -168,7 +168,7 @@ module lao_rep_axi
   end
 
   assign axi.wready = wready_q && rst_n_port;
-  assign w_fire     = axi.wvalid && wready_q;
+  assign w_fire     = axi.wvalid && axi.wready;
 
   assign sec_we     = w_fire && wb_sec && !wb_err;
   assign sec_beat   = wb_index;
@@ -201,7 +201,7 @@ module lao_rep_axi
           wr_next = WR_DATA;
         end
       end
-      WR_RESP:   if (axi.bready && bvalid_q) wr_next = WR_IDLE;
+      WR_RESP:   if (axi.bready && axi.bvalid) wr_next = WR_IDLE;
       default:   wr_next = WR_IDLE;
     endcase
   end
@@ -278,8 +278,8 @@ module lao_rep_axi
 
   assign ar_dec      = decode(axi.araddr[19:3], axi.arlen, axi.arsize, axi.arburst);
   assign axi.arready = arready_q && rst_n_port;
-  assign ar_fire     = axi.arvalid && arready_q;
-  assign r_fire      = axi.rready && rvalid_q;
+  assign ar_fire     = axi.arvalid && axi.arready;
+  assign r_fire      = axi.rready && axi.rvalid;
 
   // Reads touch no code ownership, so the channel mask of a read burst is not needed.
   logic unused_ar_mask;

@@ -782,14 +782,13 @@ module tb;
     if (axi.awready !== 1'b0 || axi.arready !== 1'b0 || axi.wready !== 1'b0) begin
       fail("ready high in reset");
     end
-    // rst_n is first sampled high at E0, the ready outputs rise after E2 and the addresses are
-    // accepted at E3
+    // rst_n is first sampled high at E0, the ready outputs rise at E2 and the addresses are
+    // accepted at E3 (the values read at an edge are those it samples)
     rst_n <= 1;
-    repeat (2) @(posedge clk);
-    if (axi.awready !== 1'b0 || axi.arready !== 1'b0) fail("ready before E2");
+    repeat (3) @(posedge clk);
+    if (axi.awready !== 1'b0 || axi.arready !== 1'b0) fail("address accepted before E3");
     @(posedge clk);
-    if (axi.awready !== 1'b1 || axi.arready !== 1'b1) fail("no ready after E2");
-    @(posedge clk);
+    if (axi.awready !== 1'b1 || axi.arready !== 1'b1) fail("no address accepted at E3");
     axi.awvalid <= 0;
     axi.arvalid <= 0;
     axi.wvalid  <= 1;
