@@ -151,6 +151,7 @@ module lao_rep_axi
     wr_addr  = wb_index;
     wr_wdata = merged;
     case (wr_state)
+      WR_DATA:   wr_req = w_fire && !wb_err && !wb_sec;
       WR_REREAD: wr_req = 1'b1;
       WR_MERGE: begin
         wr_req = 1'b1;
@@ -185,7 +186,7 @@ module lao_rep_axi
       WR_DATA: begin
         if (w_fire) begin
           if (!wb_err && !wb_sec) begin
-            wr_next = WR_REREAD;
+            wr_next = wr_gnt ? WR_MERGE : WR_REREAD;
           end else if (wb_left == '0) begin
             wr_next = WR_RESP;
           end

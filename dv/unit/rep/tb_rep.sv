@@ -704,9 +704,10 @@ module tb;
     acq_chans.delete();
     quiet_chans.delete();
     for (int c = 0; c < NCH; c++) begin
-      // one idle channel for acquisition and one for loads in every round
+      // one idle channel for acquisition and one for loads in every round, and in the smallest
+      // build the third channel always runs, so that every round checks replicas
       case (c == first_idle ? 1 : c == (first_idle + 1) % NCH ? 0 : $urandom_range(
-          0, 5
+          (NCH > 3) ? 0 : 2, 5
       ))
         0: begin
           ch_m[c].mode = 0;
