@@ -105,21 +105,21 @@ module lao_corr_chk
   a_slot_range :
   assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
 
-  a_count_sva :
+  a_dump_count_matches_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire |-> head_pending != 0 && dump.count == head_count)
   else $error("dump of channel %0d carries %0d samples, %0d were accumulated",
               dump.chan, dump.count, head_count);
 
-  a_count_queue_sva :
+  a_count_queue_no_overflow_sva :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
 `endif
 
-  a_count :
+  a_dump_count_matches :
   assert property (@(posedge clk)
       !rst_n || !fire || (head_pending != 0 && dump.count == head_count));
 
-  a_count_queue :
+  a_count_queue_no_overflow :
   assert property (@(posedge clk) !rst_n || !queue_overflow);
 
   // A channel is read one cycle ahead of its write-back, so it must not come round in two
@@ -136,20 +136,20 @@ module lao_corr_chk
 
   // DUMP STREAM
 `ifndef FORMAL
-  a_hold_sva :
+  a_dump_held_while_stalled_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_valid && !dump_ready |=> dump_valid && $stable(dump));
 
-  a_chan_sva :
+  a_dump_chan_in_build_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_valid |-> dump.chan < CHAN_W'(NUM_CHANNELS));
 `endif
 
-  a_hold :
+  a_dump_held_while_stalled :
   assert property (@(posedge clk)
       !rst_n || !stalled || (dump_valid && dump == stalled_dump));
 
-  a_chan :
+  a_dump_chan_in_build :
   assert property (@(posedge clk)
       !rst_n || !dump_valid || dump.chan < CHAN_W'(NUM_CHANNELS));
 

@@ -30,7 +30,7 @@ module lao_intake_chk #(
   assert property (@(posedge clk) !rst_n || valid == (fifo_count != '0));
   a_hold_without_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    valid && !ready && !rq_valid |=> fifo_count == $past(fifo_count));
+    rst_n && valid && !ready && !rq_valid |=> !rst_n || fifo_count == $past(fifo_count));
 
   // OVERRUN RULES
   a_drop_only_when_full :
@@ -44,17 +44,17 @@ module lao_intake_chk #(
   a_drop_sets_flag :
   assert property (@(posedge clk) disable iff (!rst_n) drop |=> overrun && overrun_count != '0);
 
-  a_flag_sticky :
+  a_overrun_flag_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       overrun
   ) && !$past(
       overrun_clear
   ) |-> overrun);
 
-  a_count_implies_flag :
+  a_overrun_count_sets_flag :
   assert property (@(posedge clk) disable iff (!rst_n) overrun_count != '0 |-> overrun);
 
-  a_count_step :
+  a_overrun_count_steps :
   assert property (@(posedge clk) disable iff (!rst_n) settled && !$past(
       overrun_clear
   ) |-> overrun_count == $past(
@@ -65,7 +65,7 @@ module lao_intake_chk #(
       overrun_count
   ) != '1));
 
-  a_clear :
+  a_clear_restarts_count :
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       overrun_clear
   ) |-> overrun_count == 32'($past(
@@ -75,12 +75,12 @@ module lao_intake_chk #(
   ));
 
   // HISTOGRAM SEQUENCE
-  a_seq_step :
+  a_hist_seq_steps_on_done :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> hist_seq == $past(
       hist_seq
   ) + 32'(hist_done));
 
-  a_done_single :
+  a_hist_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) hist_done |=> !hist_done);
 
 endmodule

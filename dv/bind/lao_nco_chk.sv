@@ -129,19 +129,19 @@ module lao_nco_chk
   // The single-expression properties are also written as one clocked expression with the reset
   // folded in, the only form the proof flow reads.
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    a_scp :
+    a_scp_is_code_times_ratio :
     assert property (@(posedge clk) !rst_n || scp_ok[e]);
-    a_chip_step :
+    a_chip_step_matches_phase :
     assert property (@(posedge clk) !rst_n || chip_ok[e]);
-    a_sec_follow :
+    a_sec_index_follows_wraps :
     assert property (@(posedge clk) !rst_n || sec_ok[e]);
-    a_advance :
+    a_phase_advances_by_rate :
     assert property (@(posedge clk) !rst_n || advance_ok[e]);
-    a_dump_istart :
+    a_dump_starts_integration :
     assert property (@(posedge clk) !rst_n || dump_ok[e]);
-    a_dump_istart_seq :
+    a_dump_starts_integration_seq :
     assert property (@(posedge clk) disable iff (!rst_n) tick[e].dump |-> tick[e].istart);
-    a_idle_quiet :
+    a_idle_slot_quiet :
     assert property (@(posedge clk)
       !rst_n || slot.valid || !(tick[e].run || tick[e].prefill || tick[e].cfg_load));
   end

@@ -96,15 +96,15 @@ module lao_rep_chk
     );
   endproperty
 
-  a_aw_hold :
+  a_aw_payload_held :
   assert property (hold(awvalid, awready, {awid, awaddr, awlen, awsize, awburst}));
-  a_w_hold :
+  a_w_payload_held :
   assert property (hold(wvalid, wready, {wdata, wstrb, wlast}));
-  a_b_hold :
+  a_b_payload_held :
   assert property (hold(bvalid, bready, {bid, bresp}));
-  a_ar_hold :
+  a_ar_payload_held :
   assert property (hold(arvalid, arready, {arid, araddr, arlen, arsize, arburst}));
-  a_r_hold :
+  a_r_payload_held :
   assert property (hold(rvalid, rready, {rid, rdata, rresp, rlast}));
 
   a_ready_in_reset :
@@ -181,16 +181,16 @@ module lao_rep_chk
     end
   end
 
-  a_aw_depth :
+  a_aw_open_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) aw_count < 3'(DEPTH));
-  a_w_for_aw :
+  a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_done < aw_count);
-  a_wlast :
+  a_wlast_on_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
                                 w_fire |-> wlast == (w_beat == aw_len[2'(aw_rd+w_done)]));
-  a_b_after_w :
+  a_b_after_last_w :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> w_done != '0);
-  a_bid :
+  a_bid_matches_aw :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bid == aw_id[aw_rd]);
 
   // READ BURST ORDER
@@ -230,13 +230,13 @@ module lao_rep_chk
     end
   end
 
-  a_ar_depth :
+  a_ar_open_below_depth :
   assert property (@(posedge clk) disable iff (!rst_n) ar_count < 3'(DEPTH));
-  a_r_for_ar :
+  a_r_after_ar :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> ar_count != '0);
-  a_rid :
+  a_rid_matches_ar :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rid == ar_id[ar_rd]);
-  a_rlast :
+  a_rlast_on_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
                                rvalid |-> rlast == (r_beat == ar_len[ar_rd]));
 
@@ -257,7 +257,7 @@ module lao_rep_chk
   end
 
   if (NUM_CH < MAX_CHANNELS) begin : g_pad
-    a_busy_pad :
+    a_busy_zero_past_build :
     assert property (@(posedge clk) disable iff (!rst_n) code_busy[MAX_CHANNELS-1:NUM_CH] == '0);
   end
 
@@ -273,32 +273,32 @@ module lao_rep_chk
     else acq_open <= acq_open + 3'(acq_req_valid && acq_req_ready) - 3'(acq_rsp_valid);
   end
 
-  a_acq_rsp :
+  a_acq_rsp_in_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
                                   acq_req_valid && acq_req_ready |-> ##[2:ACQ_RSP_MAX] acq_rsp_valid);
-  a_acq_no_rsp :
+  a_acq_rsp_requested :
   assert property (@(posedge clk) disable iff (!rst_n) acq_rsp_valid |-> acq_open != '0);
   a_acq_open_bound :
   assert property (@(posedge clk) disable iff (!rst_n) acq_open <= 3'd4);
-  a_sec_rsp :
+  a_sec_rsp_in_two :
   assert property (@(posedge clk) disable iff (!rst_n) sec_req_valid |-> ##2 sec_rsp_valid);
-  a_sec_no_rsp :
+  a_sec_rsp_requested :
   assert property (@(posedge clk) disable iff (!rst_n) sec_rsp_valid |-> $past(sec_req_valid, 2));
 
   // WINDOWS AND REPLICA BOUNDS
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    a_window :
+    a_window_holds_tap_chips :
     assert property (@(posedge clk) disable iff (!rst_n) !window_miss[e]);
 
     for (genvar tap = 0; tap < NUM_TAPS_MAX; tap++) begin : g_tap
       localparam int BOUND = (tap <= TAP_FB_VL) ? 8 : 4;
       if (TAP_MASK[tap]) begin : g_present
-        a_bound :
+        a_replica_in_bound :
         assert property (@(posedge clk) disable iff (!rst_n)
                                   replica[e][tap].re <= BOUND && replica[e][tap].re >= -BOUND &&
                                   replica[e][tap].im <= BOUND && replica[e][tap].im >= -BOUND);
       end else begin : g_absent
-        a_absent :
+        a_absent_tap_zero :
         assert property (@(posedge clk) disable iff (!rst_n) replica[e][tap] == '0);
       end
     end

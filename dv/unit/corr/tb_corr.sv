@@ -368,6 +368,9 @@ module tb;
   bit seeded = 1'b0;
   int seed;
 
+  // The unit registers rst_n twice.
+  logic [1:0] rst_stages = 2'b00;
+
   always @(posedge clk) begin
     slot_t next_slot;
     tick_t next_tick[NUM_ENGINES];
@@ -380,8 +383,8 @@ module tb;
       if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     end
 
-    // sampled at this edge
-    if (!rst_n) begin
+    // sampled at this edge, by logic that sees the reset of two edges ago
+    if (!rst_stages[1]) begin
       model_reset();
     end else begin
       if (sent_slot.valid) begin
@@ -414,7 +417,7 @@ module tb;
     next_slot.time_at = {$urandom, $urandom};
     next_slot.slot    = SLOT_W'($urandom_range(SLOTS - 1));
     issue             = 1'b0;
-    if (phase != PH_DRAIN && reset_cycles == 0) begin
+    if (phase != PH_DRAIN && reset_cycles == 0 && rst_stages[0]) begin
       if (slot_next != 0) begin
         issue = 1'b1;
       end else if (phase == PH_SAT || fresh) begin
@@ -467,6 +470,8 @@ module tb;
         fresh = 1'b0;
       end
     end
+
+    rst_stages <= {rst_stages[0], rst_n};
 
     slot_bus.slot <= next_slot;
     for (int e = 0; e < NUM_ENGINES; e++) begin

@@ -218,7 +218,7 @@ module tb_intake;
     meas_event  = (meas_strobe && !strobe_prev) || csr.soft_strobe;
     strobe_prev = meas_strobe;
 
-    if (!rst_n) begin
+    if (!rst_logic) begin
       model_reset();
       return;
     end
@@ -307,12 +307,21 @@ module tb_intake;
     end
   endtask
 
+  // The intake registers rst_n twice, so its logic sees the reset of two edges ago. Its stages
+  // start from any value, so the model counts the first two edges as out of reset and starts
+  // checking after the first edge that surely resets the logic.
+  logic [1:0] rst_stages = 2'b11;
+  logic       rst_logic;
+
+  assign rst_logic = rst_stages[1];
+
   always @(posedge clk) begin
     bit fifo_full;
     fifo_full = (fifo.size() == FIFO_SLOTS);
     if (model_live) check_outputs();
     model_step(fifo_full);
-    model_live <= 1'b1;
+    if (!rst_logic) model_live <= 1'b1;
+    rst_stages <= {rst_stages[0], rst_n};
     cycle++;
   end
 
@@ -328,6 +337,7 @@ module tb_intake;
   int spread;
   int reset_at[3];
   int reset_left;
+  int exit_wait;
   bit after_reset;
 
   function automatic logic [7:0] draw_component();
@@ -374,17 +384,23 @@ module tb_intake;
     spread            = 60;
     pop_gap           = 3;
     repeat (4) @(negedge clk);
-    rst_n       = 1'b1;
-    after_reset = 1'b1;
+    rst_n     = 1'b1;
+    exit_wait = 2;
 
     for (int n = 0; n < CYCLES; n++) begin
       @(negedge clk);
+
+      // rst_n is first sampled high at E0, and the first sample is taken at E2
+      if (exit_wait > 0) begin
+        exit_wait--;
+        after_reset = (exit_wait == 0);
+      end
 
       // reset in the middle of traffic
       if (reset_left > 0) begin
         reset_left--;
         rst_n = (reset_left == 0);
-        after_reset = (reset_left == 0);
+        if (reset_left == 0) exit_wait = 2;
       end else if (n == reset_at[0] || n == reset_at[1] || n == reset_at[2]) begin
         reset_left = $urandom_range(4, 1);
         rst_n      = 1'b0;
@@ -412,7 +428,7 @@ module tb_intake;
       csr.overrun_clear = ($urandom_range(300, 0) == 0);
 
       smp_valid         = draw_valid() || after_reset;
-      if (after_reset && rst_n) first_cycle_samples++;
+      if (after_reset && rst_n && rst_logic) first_cycle_samples++;
       after_reset = 1'b0;
       since_sample = smp_valid ? 0 : since_sample + 1;
       smp_i = draw_component();
