@@ -5,7 +5,8 @@ module lao_corr_chk
   parameter int unsigned NUM_ENGINES = 8
 ) (
   input logic                                      clk,
-  input logic                                      rst_n,
+  input logic                                      rst_n_port,
+  input logic                                      rst_n_unit,
   input slot_t                                     slot,
   input tick_t [NUM_ENGINES-1:0]                   tick,
   input logic                                      dump_valid,
@@ -19,6 +20,17 @@ module lao_corr_chk
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
   localparam int unsigned DEPTH = 4;  // pipeline, buffer and output register
   localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
 
   // SAMPLE COUNT MODEL
   // Acc ticks are counted at the slot bus, ahead of the replica delay, and each dump tick queues
@@ -100,11 +112,11 @@ module lao_corr_chk
   end
 
   // SAMPLES AND DUMP COUNTS
-`ifndef FORMAL
   // SLOT INDEX
   a_slot_range :
   assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
 
+`ifndef FORMAL
   a_dump_count_matches_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire |-> head_pending != 0 && dump.count == head_count)

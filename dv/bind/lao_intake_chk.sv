@@ -3,7 +3,8 @@ module lao_intake_chk #(
   parameter int unsigned FIFO_DEPTH = 4
 ) (
   input logic        clk,
-  input logic        rst_n,
+  input logic        rst_n_port,
+  input logic        rst_n_unit,
   input logic        ready,
   input logic        valid,
   input logic        rq_valid,
@@ -15,6 +16,17 @@ module lao_intake_chk #(
   input logic        hist_done,
   input logic [31:0] hist_seq
 );
+
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
 
   logic settled;
 

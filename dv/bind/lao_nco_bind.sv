@@ -3,8 +3,8 @@ bind lao_nco lao_nco_chk #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_nco_chk (
     .clk       (clk),
-    .rst_n     (rst_n && rst_n_q),
     .rst_n_port(rst_n),
+    .rst_n_unit(rst_n_q),
     .take      (smp_in.valid && smp_in.ready),
     .ready     (smp_in.ready),
     .seq_valid (seq_valid),

@@ -5,8 +5,8 @@ module lao_nco_chk
     parameter int unsigned NUM_ENGINES = 8
 ) (
     input logic                       clk,
-    input logic                       rst_n,
     input logic                       rst_n_port,
+    input logic                       rst_n_unit,
     input logic                       take,
     input logic                       ready,
     input logic                       seq_valid,
@@ -24,6 +24,17 @@ module lao_nco_chk
 );
 
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
+
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
   localparam int unsigned TAKE_TO_SLOT = 5;
 
   // CHANNEL HISTORY FROM THE TICKS

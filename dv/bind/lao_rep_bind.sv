@@ -4,8 +4,8 @@ bind lao_rep lao_rep_chk #(
     .VEVL_TAPS_EN(VEVL_TAPS_EN)
 ) u_rep_chk (
     .clk          (clk),
-    .rst_n        (rst_n && rst_n_q),
     .rst_n_port   (rst_n),
+    .rst_n_unit   (rst_n_q),
     .slot_valid   (slot_in.slot.valid),
     .slot         (slot_in.slot.slot),
     .awid         (axi.awid),

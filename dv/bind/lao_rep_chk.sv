@@ -7,8 +7,8 @@ module lao_rep_chk
     parameter bit          VEVL_TAPS_EN = 1'b1
 ) (
     input logic clk,
-    input logic rst_n,
     input logic rst_n_port,
+    input logic rst_n_unit,
     input logic slot_valid,
     input logic [SLOT_W-1:0] slot,
 
@@ -63,6 +63,17 @@ module lao_rep_chk
 );
 
   localparam int unsigned NUM_CH = SLOTS * NUM_ENGINES;
+
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
   localparam logic [NUM_TAPS_MAX-1:0] TAP_MASK = tap_mask(VEVL_TAPS_EN, DATA_TAPS_EN);
   localparam int unsigned DEPTH = 4;
 
