@@ -34,5 +34,8 @@ export HOLD_SLACK_MARGIN ?= 10
 # clock tree synthesis on, so repair and every later report see the reset paths.
 export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timed.tcl
 
+# HOLD REPAIR AFTER CLOCK TREE SYNTHESIS
+export POST_CTS_TCL = $(PNR_SYN_DIR)/hold_repair.tcl
+
 # SIGNOFF
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/signoff.tcl

@@ -73,26 +73,26 @@ module lao_nco_lane
   // SLOT READ AND EVENTS
   // Slot numbers are compared with each of the three entries rather than used as an index, so
   // the unused code 3 selects no entry.
-  state_t            cur;
-  chan_cfg_t         cur_cfg;
-  logic              cur_run;
-  logic              cur_armed;
-  logic [       2:0] cur_kind;
-  logic              cur_cfg_sent;
-  logic              cur_upd_pend;
-  upd_t              cur_upd;
-  logic [ GEN_W-1:0] cur_gen;
-  logic [       1:0] cur_owed;
-  logic              start_wait;
-  logic              start_now;
-  logic              start_fail;
-  logic              prefill;
-  logic              boundary;
-  logic              commit_now;
-  logic              apply_now;
-  logic              begin_now;
-  logic              cfg_load;
-  logic [ GEN_W-1:0] gen_next;
+  state_t cur;
+  chan_cfg_t cur_cfg;
+  logic cur_run;
+  logic cur_armed;
+  logic [2:0] cur_kind;
+  logic cur_cfg_sent;
+  logic cur_upd_pend;
+  upd_t cur_upd;
+  logic [GEN_W-1:0] cur_gen;
+  logic [1:0] cur_owed;
+  logic start_wait;
+  logic start_now;
+  logic start_fail;
+  logic prefill;
+  logic boundary;
+  logic commit_now;
+  logic apply_now;
+  logic begin_now;
+  logic cfg_load;
+  logic [GEN_W-1:0] gen_next;
 
   always_comb begin
     cur          = '0;

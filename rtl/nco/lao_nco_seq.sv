@@ -20,20 +20,20 @@ module lao_nco_seq
   logic [TIME_W-1:0] time_q;
   logic [TIME_W-1:0] sample_time;
   logic              take;
-  logic              ready_q;   // the next cycle may take a sample
+  logic              ready_q;  // the next cycle may take a sample
   logic [ GAP_W-1:0] meas_gap;  // samples since the last measurement sample, saturating
   logic              meas_take;
 
   // A mark closer than MEAS_HOLDOFF samples to the previous measurement is ignored, so that control
   // has read every latch before the next measurement overwrites it.
-  assign meas_take   = smp_in.meas && meas_gap == GAP_W'(MEAS_HOLDOFF);
+  assign meas_take    = smp_in.meas && meas_gap == GAP_W'(MEAS_HOLDOFF);
 
   // The next sample is taken in the cycle of slot 2, so samples can issue back to back. Ready
   // comes from a flop that is set for that cycle or for an idle sequencer out of reset.
   assign take         = smp_in.valid && ready_q;
   assign smp_in.ready = ready_q;
-  assign sample_time = smp_in.tload ? time_load_value : time_q;
-  assign time_now    = time_q;
+  assign sample_time  = smp_in.tload ? time_load_value : time_q;
+  assign time_now     = time_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

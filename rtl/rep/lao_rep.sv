@@ -96,24 +96,24 @@ module lao_rep
       .rst_n     (rst_n_q),
       .rst_n_port(rst_n),
       .axi       (axi),
-      .code_idle(code_ctl.code_idle[NUM_CH-1:0]),
-      .code_busy(code_ctl.code_busy[NUM_CH-1:0]),
-      .wr_req   (wr_req),
-      .wr_we    (wr_we),
-      .wr_chan  (wr_chan),
-      .wr_addr  (wr_addr),
-      .wr_wdata (wr_wdata),
-      .wr_gnt   (wr_gnt),
-      .rd_req   (rd_req),
-      .rd_chan  (rd_chan),
-      .rd_addr  (rd_addr),
-      .rd_gnt   (rd_gnt),
-      .ram_rdata(ram_rdata),
-      .sec_we   (sec_we),
-      .sec_beat (sec_beat),
-      .sec_wdata(sec_wdata),
-      .sec_strb (sec_strb),
-      .sec_code (sec_q)
+      .code_idle (code_ctl.code_idle[NUM_CH-1:0]),
+      .code_busy (code_ctl.code_busy[NUM_CH-1:0]),
+      .wr_req    (wr_req),
+      .wr_we     (wr_we),
+      .wr_chan   (wr_chan),
+      .wr_addr   (wr_addr),
+      .wr_wdata  (wr_wdata),
+      .wr_gnt    (wr_gnt),
+      .rd_req    (rd_req),
+      .rd_chan   (rd_chan),
+      .rd_addr   (rd_addr),
+      .rd_gnt    (rd_gnt),
+      .ram_rdata (ram_rdata),
+      .sec_we    (sec_we),
+      .sec_beat  (sec_beat),
+      .sec_wdata (sec_wdata),
+      .sec_strb  (sec_strb),
+      .sec_code  (sec_q)
   );
 
   if (NUM_CH < MAX_CHANNELS) begin : g_busy_pad
@@ -140,7 +140,7 @@ module lao_rep
 
   localparam int unsigned ACQ_DEPTH = 2;
 
-  acq_req_t       acq_buf[ACQ_DEPTH];
+  acq_req_t       acq_buf        [ACQ_DEPTH];
   acq_req_t       acq_head;
   logic           acq_wr_ptr;
   logic           acq_rd_ptr;

@@ -272,6 +272,7 @@ module lao_rep_axi
   logic      [         7:0] rb_index;
   logic      [         7:0] rb_left;
   logic      [  LANE_W-1:0] rb_data;
+  logic      [  WORD_W-1:0] rb_word;
   logic                     arready_q;
   logic                     rvalid_q;
   logic                     rlast_q;
@@ -286,7 +287,8 @@ module lao_rep_axi
   logic unused_ar_mask;
   assign unused_ar_mask = ^ar_dec.mask;
 
-  assign rd_req  = rd_state == RD_ISSUE && !rb_err && !rb_sec;
+  assign rb_word = ram_word(ram_rdata, rb_chan);
+  assign rd_req = rd_state == RD_ISSUE && !rb_err && !rb_sec;
   assign rd_chan = rb_chan;
   assign rd_addr = rb_index;
 
@@ -337,7 +339,7 @@ module lao_rep_axi
     if (rd_state == RD_ISSUE) begin
       rb_data <= rb_err ? '0 : sec_lane(sec_code, rb_index);
     end else if (rd_state == RD_WAIT) begin
-      rb_data <= ram_word(ram_rdata, rb_chan)[LANE_W*rb_code+:LANE_W];
+      rb_data <= rb_word[LANE_W*rb_code+:LANE_W];
     end
     if (rd_next == RD_OUT && rd_state != RD_OUT) begin
       rlast_q <= rb_left == '0;

@@ -252,20 +252,20 @@ module lao_rep_engine
   // WINDOW STAGE REGISTERS
   // The window lookup and the fetch decision take a stage of their own. The channel's next
   // visit reads the window state three cycles later, after stage 2 has written it.
-  logic                                               w_valid;
-  logic                                               w_run;
-  logic                                               w_active;
-  logic     [   SLOT_W-1:0]                           w_ch;
-  logic     [  NUM_POS-1:0][   CHIP_W-1:0]            w_pos_chip;
-  logic     [NUM_AHEAD-1:0][   CHIP_W-1:0]            w_ahead_chip;
-  logic     [NUM_AHEAD-1:0]                           w_ahead_need;
-  logic     [  NUM_POS-1:0]                           w_pos_head;
-  logic     [  NUM_POS-1:0][NUM_CODES-1:0][SEC_W-1:0] w_pos_sec;
-  logic     [  NUM_CLS-1:0][          1:0]            w_cls_pos;
-  logic                                               w_sec_wipe;
-  logic     [   STEP_W-1:0]                           w_phase;
-  logic     [    LVL_W-1:0]                           w_outer;
-  logic     [    LVL_W-1:0]                           w_inner;
+  logic                                           w_valid;
+  logic                                           w_run;
+  logic                                           w_active;
+  logic [   SLOT_W-1:0]                           w_ch;
+  logic [  NUM_POS-1:0][   CHIP_W-1:0]            w_pos_chip;
+  logic [NUM_AHEAD-1:0][   CHIP_W-1:0]            w_ahead_chip;
+  logic [NUM_AHEAD-1:0]                           w_ahead_need;
+  logic [  NUM_POS-1:0]                           w_pos_head;
+  logic [  NUM_POS-1:0][NUM_CODES-1:0][SEC_W-1:0] w_pos_sec;
+  logic [  NUM_CLS-1:0][          1:0]            w_cls_pos;
+  logic                                           w_sec_wipe;
+  logic [   STEP_W-1:0]                           w_phase;
+  logic [    LVL_W-1:0]                           w_outer;
+  logic [    LVL_W-1:0]                           w_inner;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -294,19 +294,19 @@ module lao_rep_engine
   end
 
   // WINDOW STAGE: LOOKUP AND FETCH
-  logic     [NUM_AHEAD-1:0][  ENTRIES-1:0]            ahead_hit;
-  logic     [  ENTRIES-1:0]                           entry_keep;
-  logic                                               fetch;
-  logic                                               fetch_head;
-  logic     [  WADDR_W-1:0]                           fetch_word;
-  logic     [  ENTRIES-1:0]                           fill_entry;
-  logic     [  ENTRIES-1:0]                           eff_valid;
-  logic     [  ENTRIES-1:0][  WADDR_W-1:0]            eff_tag;
-  logic     [  NUM_POS-1:0]                           pos_entry;
-  logic     [  NUM_POS-1:0]                           pos_found;
-  logic                                               cur_head_valid;
-  logic     [  ENTRIES-1:0]                           cur_entry_valid;
-  logic     [  ENTRIES-1:0][  WADDR_W-1:0]            cur_entry_tag;
+  logic [NUM_AHEAD-1:0][ENTRIES-1:0] ahead_hit;
+  logic [  ENTRIES-1:0]              entry_keep;
+  logic                              fetch;
+  logic                              fetch_head;
+  logic [  WADDR_W-1:0]              fetch_word;
+  logic [  ENTRIES-1:0]              fill_entry;
+  logic [  ENTRIES-1:0]              eff_valid;
+  logic [  ENTRIES-1:0][WADDR_W-1:0] eff_tag;
+  logic [  NUM_POS-1:0]              pos_entry;
+  logic [  NUM_POS-1:0]              pos_found;
+  logic                              cur_head_valid;
+  logic [  ENTRIES-1:0]              cur_entry_valid;
+  logic [  ENTRIES-1:0][WADDR_W-1:0] cur_entry_tag;
 
   always_comb begin
     cur_head_valid  = 1'b0;
@@ -608,8 +608,15 @@ module lao_rep_engine
         if (!rst_n) begin
           replica[tap] <= '0;
         end else if (s3_run) begin
-          replica[tap] <= make_replica(TAP_W'(tap), pick_chips(s3_pos_chips, s3_cls_pos[CLS]),
-                                       s3_cls_sc[CLS], s3_outer, s3_inner);
+          replica[tap] <= make_replica(
+              TAP_W'(tap),
+              pick_chips(
+                  s3_pos_chips, s3_cls_pos[CLS]
+              ),
+              s3_cls_sc[CLS],
+              s3_outer,
+              s3_inner
+          );
         end else begin
           replica[tap] <= '0;
         end
