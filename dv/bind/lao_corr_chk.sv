@@ -5,7 +5,8 @@ module lao_corr_chk
   parameter int unsigned NUM_ENGINES = 8
 ) (
   input logic                                      clk,
-  input logic                                      rst_n,
+  input logic                                      rst_n_port,
+  input logic                                      rst_n_unit,
   input slot_t                                     slot,
   input tick_t [NUM_ENGINES-1:0]                   tick,
   input logic                                      dump_valid,
@@ -19,6 +20,17 @@ module lao_corr_chk
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
   localparam int unsigned DEPTH = 4;  // pipeline, buffer and output register
   localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
 
   // SAMPLE COUNT MODEL
   // Acc ticks are counted at the slot bus, ahead of the replica delay, and each dump tick queues
@@ -100,22 +112,26 @@ module lao_corr_chk
   end
 
   // SAMPLES AND DUMP COUNTS
+  // SLOT INDEX
+  a_slot_range :
+  assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
+
 `ifndef FORMAL
-  a_count_sva :
+  a_dump_count_matches_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire |-> head_pending != 0 && dump.count == head_count)
   else $error("dump of channel %0d carries %0d samples, %0d were accumulated",
               dump.chan, dump.count, head_count);
 
-  a_count_queue_sva :
+  a_count_queue_no_overflow_sva :
   assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow);
 `endif
 
-  a_count :
+  a_dump_count_matches :
   assert property (@(posedge clk)
       !rst_n || !fire || (head_pending != 0 && dump.count == head_count));
 
-  a_count_queue :
+  a_count_queue_no_overflow :
   assert property (@(posedge clk) !rst_n || !queue_overflow);
 
   // A channel is read one cycle ahead of its write-back, so it must not come round in two
@@ -132,20 +148,20 @@ module lao_corr_chk
 
   // DUMP STREAM
 `ifndef FORMAL
-  a_hold_sva :
+  a_dump_held_while_stalled_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_valid && !dump_ready |=> dump_valid && $stable(dump));
 
-  a_chan_sva :
+  a_dump_chan_in_build_sva :
   assert property (@(posedge clk) disable iff (!rst_n)
       dump_valid |-> dump.chan < CHAN_W'(NUM_CHANNELS));
 `endif
 
-  a_hold :
+  a_dump_held_while_stalled :
   assert property (@(posedge clk)
       !rst_n || !stalled || (dump_valid && dump == stalled_dump));
 
-  a_chan :
+  a_dump_chan_in_build :
   assert property (@(posedge clk)
       !rst_n || !dump_valid || dump.chan < CHAN_W'(NUM_CHANNELS));
 
