@@ -18,7 +18,6 @@ bind lao_intake lao_intake_chk #(
   .FIFO_DEPTH(FIFO_DEPTH)
 ) u_intake_chk (
   .clk          (clk),
-  .rst_n_port   (rst_n),
   .rst_n_unit   (rst_n_q),
   .ready        (smp_out.ready),
   .valid        (smp_out.valid),

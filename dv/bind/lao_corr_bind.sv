@@ -2,7 +2,6 @@ bind lao_corr lao_corr_chk #(
   .NUM_ENGINES(NUM_ENGINES)
 ) u_corr_chk (
   .clk       (clk),
-  .rst_n_port(rst_n),
   .rst_n_unit(rst_n_q),
   .slot      (slot_in.slot),
   .tick      (slot_in.tick),

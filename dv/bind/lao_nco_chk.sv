@@ -28,13 +28,19 @@ module lao_nco_chk
   // CHECKER RESET
   // The unit's flops take their reset from a registered copy of rst_n, which changes at the
   // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
-  // the flops see there, so the checks pause exactly while the unit is reset.
+  // the flops see there, so the checks and their history pause exactly while the unit is reset.
+  // The unit keeps running for two cycles after the port falls, and so do the checks. Nothing is
+  // checked before the first reset, because the reset stages start from any value.
   logic rst_n_seen;
+  bit   reset_done = 1'b0;
   logic rst_n;
 
-  always @(negedge clk) rst_n_seen <= rst_n_unit;
+  always @(negedge clk) begin
+    rst_n_seen <= rst_n_unit;
+    if (!rst_n_unit) reset_done <= 1'b1;
+  end
 
-  assign rst_n = rst_n_seen && rst_n_port;
+  assign rst_n = rst_n_seen && reset_done;
   localparam int unsigned TAKE_TO_SLOT = 5;
 
   // CHANNEL HISTORY FROM THE TICKS
