@@ -81,7 +81,6 @@ module lao_trk_core
   localparam int unsigned NUM_MUL1_OPS = 6;
   localparam int unsigned NUM_MUL2_OPS = 2;
   localparam int unsigned NUM_MUL4_OPS = 2;
-  localparam int unsigned CN0_CONST = 5795;
 
   seq_state_e state;
   logic [3:0] issue_idx;
@@ -132,14 +131,9 @@ module lao_trk_core
   logic [RATE_W-1:0] rate_new;
   logic signed [CARR_W-1:0] carr_delta;
 
-  logic [ASUM_W-1:0] a_final;
-  logic [ASUM_W-1:0] d_final;
   logic signed [LSUM_W-1:0] side_mean;
   logic side_full;
-  logic [2:0] log_idx;
-  logic [15:0] log_val[4];
   logic signed [19:0] cn0_x;
-  logic [15:0] cn0;
   logic [16:0] side_mult;
   logic side_fire;
 
@@ -151,15 +145,16 @@ module lao_trk_core
   logic sync_busy;
 
   logic [3:0] rpt_pend;
-  logic [3:0][2:0] rpt_kind;
+  logic [3:0][2:0] rpt_kind;  // sync and side-peak slots
   logic [3:0][31:0] rpt_value;
+  logic [3:0][2:0] report_kind;
+  logic [3:0][31:0] report_value;
   logic [1:0] sym_pend;
   sym_state_t [1:0] sym_out;
 
   // STEP RESULTS
   logic [3:0] rpt_set;
   logic win_close_now;
-  logic signed [ANG_W:0] abs_phase;
   logic [1:0] sym_pend_next;
   trk_state_t st_loaded;
   trk_state_t st_accum;
@@ -181,20 +176,17 @@ module lao_trk_core
   logic signed [CARR_W:0] delta_wide;
   logic signed [PROD_W-17:0] fll_term;
   logic [8:0] win_size;
-  logic [ASUM_W-1:0] a_next;
-  logic [ASUM_W-1:0] d_next;
-  logic [LSUM_W-1:0] pe_next;
-  logic [LSUM_W-1:0] fe_next;
-  logic [LSUM_W-1:0] ce_next;
   logic signed [LSUM_W-1:0] sp_next;
   logic [WCNT_W-1:0] sp_cnt_next;
-  logic [MAG_W-1:0] mag_change;
-  logic lock_now;
-  logic plock_now;
-  logic flock_now;
-  logic clock_now;
-  logic [63:0] log_in;
   logic [PROD_W-1:0] mult_round;
+  trk_state_t st_lock;
+  logic log_done;
+  logic lock_rpt_set;
+  logic [2:0] lock_rpt_kind;
+  logic [31:0] lock_rpt_value;
+  logic cn0_rpt_set;
+  logic [2:0] cn0_rpt_kind;
+  logic [31:0] cn0_rpt_value;
 
   lao_trk_sync u_sync (
     .clk          (clk),
@@ -214,6 +206,33 @@ module lao_trk_core
     .sec_req_code (sec_req_code),
     .sec_rsp_valid(sec_rsp_valid),
     .sec_rsp_data (sec_rsp_data)
+  );
+
+  lao_trk_lock u_lock (
+    .clk           (clk),
+    .window_step   (state == S_FILT4),
+    .log_step      (state == S_LOG),
+    .cn0_step      (state == S_SIDE),
+    .report_step   (state == S_SLEW),
+    .win_close     (win_close_now),
+    .log_done      (log_done),
+    .coef          (coef),
+    .st            (st),
+    .mag_prompt    (mag[0]),
+    .err_phase     (err_phase),
+    .err_freq      (err_freq),
+    .d_main        (d_main),
+    .n_in          (n_in),
+    .code_rate     (head.code_rate),
+    .cn0_prod      (prod[9]),
+    .st_lock       (st_lock),
+    .cn0_x         (cn0_x),
+    .lock_rpt_set  (lock_rpt_set),
+    .lock_rpt_kind (lock_rpt_kind),
+    .lock_rpt_value(lock_rpt_value),
+    .cn0_rpt_set   (cn0_rpt_set),
+    .cn0_rpt_kind  (cn0_rpt_kind),
+    .cn0_rpt_value (cn0_rpt_value)
   );
 
   // DECODE
@@ -329,7 +348,7 @@ module lao_trk_core
         S_FILT3: state <= S_MUL3;
         S_FILT4: state <= win_close_now ? S_LOG : S_SYNC;
         S_LOG: begin
-          if (log_idx == 3'd4) begin
+          if (log_done) begin
             state <= S_MUL4;
           end
         end
@@ -392,76 +411,23 @@ module lao_trk_core
     end
   end
 
-  // LOAD, REINITIALISATION AND ACCUMULATION
-  always_comb begin
-    st_loaded = state_rdata;
-    if (head.first) begin
-      st_loaded           = '0;
-      st_loaded.w2        = FILT_W'(head.carr_freq) <<< 8;
-      st_loaded.carr_base = head.carr_freq;
-      st_loaded.rate_base = head.code_rate;
-      st_loaded.last_carr = head.carr_freq;
-      st_loaded.last_rate = head.code_rate;
-      st_loaded.stage     = head.sec_wipe;
-    end
-    if (head.sec_wipe != st_loaded.stage) begin
-      st_loaded.stage      = head.sec_wipe;
-      st_loaded.prev_valid = 1'b0;
-      st_loaded.ext_cnt    = '0;
-      st_loaded.ext_count  = '0;
-      st_loaded.ext_sum    = '0;
-    end
-  end
-
-  always_comb begin
-    logic sym_en;
-    logic [SEC_W-1:0] idx;
-    logic [3:0] tap;
-    st_accum      = st;
-    sym_pend_next = '0;
-    sym_en        = DATA_TAPS_EN && cfg.data_en && head.sec_wipe;
-    for (int j = 0; j < 2; j++) begin
-      idx = (j == 0) ? head.sec_idx[CODE_AI] : head.sec_idx[CODE_BI];
-      tap = (j == 0) ? 4'(TAP_AD_P) : 4'(TAP_BD_P);
-      if (!sym_en) begin
-        st_accum.sym[j].open = 1'b0;
-      end else if (idx == '0) begin
-        sym_pend_next[j]        = st.sym[j].open;
-        st_accum.sym[j].open    = 1'b1;
-        st_accum.sym[j].time_at = head.time_at;
-        st_accum.sym[j].total.i = SUM_W'(head.taps[tap].i);
-        st_accum.sym[j].total.q = SUM_W'(head.taps[tap].q);
-      end else if (st.sym[j].open) begin
-        st_accum.sym[j].total.i = st.sym[j].total.i + SUM_W'(head.taps[tap].i);
-        st_accum.sym[j].total.q = st.sym[j].total.q + SUM_W'(head.taps[tap].q);
-      end
-    end
-
-    held_next = 1'b0;
-    if (pilot) begin
-      for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
-        taps_next[t].i = st.ext_sum[t].i + SUM_W'(head.taps[PILOT_TAP[t]].i);
-        taps_next[t].q = st.ext_sum[t].q + SUM_W'(head.taps[PILOT_TAP[t]].q);
-      end
-      n_next = st.ext_count + ECNT_W'(head.count);
-      if (9'(st.ext_cnt) + 9'd1 < 9'(cfg.n_ext)) begin
-        held_next          = 1'b1;
-        st_accum.ext_cnt   = st.ext_cnt + 1'b1;
-        st_accum.ext_count = n_next;
-        st_accum.ext_sum   = taps_next;
-      end else begin
-        st_accum.ext_cnt   = '0;
-        st_accum.ext_count = '0;
-        st_accum.ext_sum   = '0;
-      end
-    end else begin
-      for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
-        taps_next[t].i = SUM_W'(head.taps[PILOT_TAP[t]].i);
-        taps_next[t].q = SUM_W'(head.taps[PILOT_TAP[t]].q);
-      end
-      n_next = ECNT_W'(head.count);
-    end
-  end
+  // LOAD AND ACCUMULATION
+  lao_trk_load #(
+    .DATA_TAPS_EN(DATA_TAPS_EN)
+  ) u_load (
+    .head         (head),
+    .state_rdata  (state_rdata),
+    .st           (st),
+    .data_en      (cfg.data_en),
+    .n_ext        (cfg.n_ext),
+    .pilot        (pilot),
+    .st_loaded    (st_loaded),
+    .st_accum     (st_accum),
+    .taps_next    (taps_next),
+    .n_next       (n_next),
+    .held_next    (held_next),
+    .sym_pend_next(sym_pend_next)
+  );
 
   // DISCRIMINATOR INPUTS
   always_comb begin
@@ -522,31 +488,13 @@ module lao_trk_core
     rate_round = rate_sum >>> 8;
 
     win_size = 9'd1 << coef.wl;
-    mag_change = (mag[0] >= st.mag_prev) ? mag[0] - st.mag_prev : st.mag_prev - mag[0];
-    a_next = st.a_sum + ASUM_W'(mag[0]);
-    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change) : '0);
-    abs_phase = (err_phase < 0) ? -(ANG_W + 1)'(err_phase) : (ANG_W + 1)'(err_phase);
-    pe_next = st.pe_sum + LSUM_W'(abs_phase);
-    fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
-    ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
     sp_next = st.sp_sum;
     sp_cnt_next = st.sp_cnt;
     if (pilot && joint) begin
       sp_next     = st.sp_sum + LSUM_W'(d_side) - LSUM_W'(d_main);
       sp_cnt_next = st.sp_cnt + 1'b1;
     end
-    plock_now = (pe_next >> coef.wl) <= LSUM_W'(coef.pth);
-    flock_now = (fe_next >> coef.wl) <= LSUM_W'(coef.fth);
-    clock_now = (ce_next >> coef.wl) <= LSUM_W'(coef.cth);
-    lock_now = plock_now && clock_now;
     win_close_now = (st.win_cnt + 1'b1) == WCNT_W'(win_size);
-
-    case (log_idx)
-      3'd0:    log_in = 64'(a_final);
-      3'd1:    log_in = 64'(d_final);
-      3'd2:    log_in = 64'(n_in);
-      default: log_in = 64'(head.code_rate);
-    endcase
     mult_round = (PROD_W'(prod[10]) + (PROD_W'(1) << 26)) >> 27;
   end
 
@@ -626,71 +574,33 @@ module lao_trk_core
         end else begin
           rate_new <= RATE_W'(rate_round);
         end
+        st            <= st_lock;
         st.w3         <= w3_new;
         st.w2         <= w2_new;
         st.v2         <= v2_new;
         st.last_carr  <= carr_new;
         st.phi_prev   <= phi;
-        st.mag_prev   <= mag[0];
         st.prev_valid <= 1'b1;
-        a_final       <= a_next;
-        d_final       <= d_next;
         side_mean     <= sp_next >>> coef.wl;
         side_full     <= sp_cnt_next == WCNT_W'(win_size);
-        log_idx       <= '0;
-        if ((st.win_cnt + 1'b1) == WCNT_W'(win_size)) begin
+        if (win_close_now) begin
           st.win_cnt <= '0;
-          st.sp_cnt <= '0;
-          st.a_sum <= '0;
-          st.d_sum <= '0;
-          st.pe_sum <= '0;
-          st.fe_sum <= '0;
-          st.ce_sum <= '0;
-          st.sp_sum <= '0;
-          st.plock <= plock_now;
-          st.flock <= flock_now;
-          st.clock <= clock_now;
-          st.locked <= lock_now;
-          rpt_kind[R_LOCK] <= lock_now ? RPT_LOCK : RPT_LOSS;
-          rpt_value[R_LOCK] <= {29'd0, clock_now, flock_now, plock_now};
+          st.sp_cnt  <= '0;
+          st.sp_sum  <= '0;
         end else begin
           st.win_cnt <= st.win_cnt + 1'b1;
           st.sp_cnt  <= sp_cnt_next;
-          st.a_sum   <= a_next;
-          st.d_sum   <= d_next;
-          st.pe_sum  <= pe_next;
-          st.fe_sum  <= fe_next;
-          st.ce_sum  <= ce_next;
           st.sp_sum  <= sp_next;
         end
       end
 
-      S_LOG: begin
-        log_idx <= log_idx + 1'b1;
-        if (log_idx < 3'd4) begin
-          log_val[log_idx[1:0]] <= log2_q88(log_in);
-        end else begin
-          cn0_x <= 20'sd2 * (20'(log_val[0]) - 20'(log_val[1])) + 20'(CN0_CONST) -
-                   20'(log_val[2]) - 20'(log_val[3]) + 20'sd8192;
-        end
-      end
-
       S_SIDE: begin
-        if (prod[9] < 0) begin
-          cn0 <= '0;
-        end else if ((prod[9] >>> 14) > PROD_W'(16'hFFFF)) begin
-          cn0 <= 16'hFFFF;
-        end else begin
-          cn0 <= 16'(prod[9] >>> 14);
-        end
         side_mult <= (mult_round == '0) ? 17'd1 : 17'(mult_round);
         side_fire <= side_full &&
                      (((side_mean < 0) ? -side_mean : side_mean) >= LSUM_W'(coef.spth));
       end
 
       S_SLEW: begin
-        rpt_kind[R_CN0]  <= RPT_CN0;
-        rpt_value[R_CN0] <= {16'd0, cn0};
         if (side_fire) begin
           upd.half_cycle <= side_mult[0];
           upd.slew          <= (prod[11] > (PROD_W'(1) << 24)) ?
@@ -722,9 +632,19 @@ module lao_trk_core
 
   // REPORT SLOTS
   always_comb begin
+    report_kind          = rpt_kind;
+    report_value         = rpt_value;
+    report_kind[R_LOCK]  = lock_rpt_kind;
+    report_value[R_LOCK] = lock_rpt_value;
+    report_kind[R_CN0]   = cn0_rpt_kind;
+    report_value[R_CN0]  = cn0_rpt_value;
+  end
+
+  always_comb begin
+
     rpt_set         = '0;
-    rpt_set[R_LOCK] = (state == S_FILT4) && win_close_now && (lock_now != st.locked);
-    rpt_set[R_CN0]  = state == S_SLEW;
+    rpt_set[R_LOCK] = lock_rpt_set;
+    rpt_set[R_CN0]  = cn0_rpt_set;
     rpt_set[R_SIDE] = (state == S_SLEW) && side_fire;
     rpt_set[R_SYNC] = (state == S_SYNC) && sync_busy && sync_done && sync_found;
   end
@@ -737,8 +657,8 @@ module lao_trk_core
       for (int r = 3; r >= 0; r--) begin
         if (rpt_pend[r]) begin
           rpt_valid = 1'b1;
-          rpt.kind  = rpt_kind[r];
-          rpt.value = rpt_value[r];
+          rpt.kind  = report_kind[r];
+          rpt.value = report_value[r];
         end
       end
     end
