@@ -501,14 +501,15 @@ of 12,288 cycles.
 A dump passes through these steps, each waiting for the results of the one before:
 
 * state and settings read, reinitialisation, symbols and extended sums (4 cycles)
-* seven CORDIC vectors, the prompt and six early and late taps (7 issues, 15-cycle pipeline)
-* discriminator inputs and the magnitude normalisation (2 cycles)
+* seven CORDIC vectors, the prompt and six early and late taps (7 issues, 29-cycle pipeline, two
+  cycles per micro-rotation)
+* discriminator inputs, their sums, the magnitude normalisation and the ratio operands (4 cycles)
 * five divisions, e_n, f_n, the two code error ratios and the half period (5 issues, 29-cycle
   pipeline)
-* six products, then d_n, then the two DLL products, then the aiding product (two-stage
+* six products, then d_n, then the two DLL products, then the aiding product (four-stage
   multiplier)
-* filter sums (4 cycles), and when a window closes four logarithms, two products and the side-peak
-  slew
+* filter sums, each registered before its saturation (8 cycles), and when a window closes four
+  logarithms, two products and the side-peak slew
 * the secondary search, which reads the code once (2 cycles) and scores one hypothesis per cycle
 * state write, update, then the reports and symbols, one per cycle
 

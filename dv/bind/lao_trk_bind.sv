@@ -3,11 +3,14 @@ bind lao_trk lao_trk_chk #(
   .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_trk_chk (
   .clk       (clk),
-  .rst_n     (rst_n),
+  .rst_n     (rst_n && rst_n_q),
   .dump_valid(dump_in.valid),
   .dump_ready(dump_in.ready),
   .dump_chan (dump_in.dump.chan),
   .dump_gen  (dump_in.dump.gen),
+  .head_valid(head_valid),
+  .head_chan (head.chan),
+  .head_gen  (head.gen),
   .pop       (head_pop),
   .upd_valid (upd_out.valid),
   .upd_chan  (upd_out.upd.chan),

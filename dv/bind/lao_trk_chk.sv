@@ -1,4 +1,4 @@
-// Assertions on the loop processor: dumps taken, one timely update per dump, no queue overflow.
+// Assertions on the loop processor: dumps taken in order, one timely update per dump, no overflow.
 module lao_trk_chk
   import lao_pkg::*;
 #(
@@ -12,6 +12,9 @@ module lao_trk_chk
   input logic              dump_ready,
   input logic [CHAN_W-1:0] dump_chan,
   input logic [ GEN_W-1:0] dump_gen,
+  input logic              head_valid,
+  input logic [CHAN_W-1:0] head_chan,
+  input logic [ GEN_W-1:0] head_gen,
   input logic              pop,
   input logic              upd_valid,
   input logic [CHAN_W-1:0] upd_chan,
@@ -75,7 +78,7 @@ module lao_trk_chk
     end
   end
 
-  a_dump_taken :
+  a_queue_fill_counts_dumps :
   assert property (@(posedge clk) disable iff (!rst_n) counted |-> occupancy == expected_fill)
   else
     $error(
@@ -92,7 +95,7 @@ module lao_trk_chk
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> waiting != '0)
   else $error("update for channel %0d without a dump", upd_chan);
 
-  a_update_matches :
+  a_update_matches_oldest_dump :
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid |-> upd_chan == wait_chan[rd_ptr] && upd_gen == wait_gen[rd_ptr])
   else
@@ -104,12 +107,74 @@ module lao_trk_chk
         wait_gen[rd_ptr]
     );
 
-  a_update_in_time :
+  a_update_before_deadline :
   assert property (@(posedge clk) disable iff (!rst_n)
       waiting != '0 |-> now <= wait_deadline[rd_ptr])
   else $error("update for channel %0d is late", wait_chan[rd_ptr]);
 
-  a_waiting_bound :
+  a_waiting_within_queue_depth :
   assert property (@(posedge clk) disable iff (!rst_n) waiting <= (PTR_W + 1)'(QUEUE_DEPTH));
+
+  // QUEUE ORDER
+  // Every dump taken reaches the head once, in arrival order, so none is lost or duplicated.
+  logic [CHAN_W-1:0] taken_chan[QUEUE_DEPTH];
+  logic [ GEN_W-1:0] taken_gen [QUEUE_DEPTH];
+  logic [ PTR_W-1:0] taken_wr_ptr;
+  logic [ PTR_W-1:0] taken_rd_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_wr_ptr <= '0;
+      taken_rd_ptr <= '0;
+    end else begin
+      if (fire) begin
+        taken_chan[taken_wr_ptr] <= dump_chan;
+        taken_gen[taken_wr_ptr]  <= dump_gen;
+        taken_wr_ptr             <= taken_wr_ptr + 1'b1;
+      end
+      if (pop) begin
+        taken_rd_ptr <= taken_rd_ptr + 1'b1;
+      end
+    end
+  end
+
+  a_pop_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  a_head_in_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop |-> head_chan == taken_chan[taken_rd_ptr] && head_gen == taken_gen[taken_rd_ptr])
+  else
+    $error(
+        "queue head is channel %0d generation %0d, expected channel %0d generation %0d",
+        head_chan,
+        head_gen,
+        taken_chan[taken_rd_ptr],
+        taken_gen[taken_rd_ptr]
+    );
+
+  // CYCLES PER DUMP
+  // Cycles from the dump reaching the head of the queue to its update, 400 at most.
+  logic [31:0] head_age;
+  logic        head_updated;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !head_valid || pop) begin
+      head_age     <= '0;
+      head_updated <= 1'b0;
+    end else begin
+      if (upd_valid) begin
+        head_updated <= 1'b1;
+      end
+      if (!head_updated && !upd_valid) begin
+        head_age <= head_age + 1'b1;
+      end
+    end
+  end
+
+  a_update_within_head_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) head_age <= UPD_BUDGET)
+  else $error("update for channel %0d more than %0d cycles after its dump reached the head",
+              head_chan, UPD_BUDGET);
 
 endmodule

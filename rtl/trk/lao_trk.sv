@@ -22,6 +22,7 @@ module lao_trk
   localparam int unsigned QUEUE_DEPTH = 32;  // one dump from every channel of the largest build
   localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
 
+  logic                    rst_n_q;
   logic                    push;
   logic                    head_valid;
   dump_t                   head;
@@ -52,6 +53,14 @@ module lao_trk
     end
   end
 
+  lao_reset #(
+    .STAGES(2)
+  ) u_reset (
+    .clk     (clk),
+    .rst_n_in(rst_n),
+    .rst_n   (rst_n_q)
+  );
+
   assign push = dump_in.valid && dump_in.ready;
 
   // LOOP QUEUE
@@ -59,7 +68,7 @@ module lao_trk
     .DEPTH(QUEUE_DEPTH)
   ) u_queue (
     .clk       (clk),
-    .rst_n     (rst_n),
+    .rst_n     (rst_n_q),
     .push      (push),
     .push_dump (push_dump),
     .head_valid(head_valid),
@@ -89,7 +98,7 @@ module lao_trk
     .DATA_TAPS_EN(DATA_TAPS_EN)
   ) u_core (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_n_q),
     .head_valid   (head_valid),
     .head         (head),
     .head_pop     (head_pop),

@@ -34,11 +34,29 @@ module lao_trk_cordic
       16'd1
   };
 
-  logic                    valid[NUM_STAGES+1];
-  logic        [ ID_W-1:0] tag  [NUM_STAGES+1];
-  logic signed [MAG_W-1:0] x    [NUM_STAGES+1];
-  logic signed [MAG_W-1:0] y    [NUM_STAGES+1];
-  logic signed [ANG_W-1:0] z    [NUM_STAGES+1];
+  // Each micro-rotation takes two cycles, the low half of its adds and then the high half with the
+  // carry, because one full-width add per cycle does not meet the clock.
+  localparam int unsigned LOW_W = MAG_W / 2;
+  localparam int unsigned HIGH_W = MAG_W - LOW_W;
+
+  logic                     valid     [NUM_STAGES+1];
+  logic        [  ID_W-1:0] tag       [NUM_STAGES+1];
+  logic signed [ MAG_W-1:0] x         [NUM_STAGES+1];
+  logic signed [ MAG_W-1:0] y         [NUM_STAGES+1];
+  logic signed [ ANG_W-1:0] z         [NUM_STAGES+1];
+
+  // low half done
+  logic                     half_valid[  NUM_STAGES];
+  logic        [  ID_W-1:0] half_tag  [  NUM_STAGES];
+  logic        [ LOW_W-1:0] x_low     [  NUM_STAGES];
+  logic        [ LOW_W-1:0] y_low     [  NUM_STAGES];
+  logic                     x_carry   [  NUM_STAGES];
+  logic                     y_carry   [  NUM_STAGES];
+  logic        [HIGH_W-1:0] x_high_a  [  NUM_STAGES];
+  logic        [HIGH_W-1:0] x_high_b  [  NUM_STAGES];
+  logic        [HIGH_W-1:0] y_high_a  [  NUM_STAGES];
+  logic        [HIGH_W-1:0] y_high_b  [  NUM_STAGES];
+  logic signed [ ANG_W-1:0] half_z    [  NUM_STAGES];
 
   // HALF-CYCLE PRE-ROTATION
   always_ff @(posedge clk) begin
@@ -63,26 +81,53 @@ module lao_trk_cordic
   end
 
   // MICRO-ROTATIONS
+  // With y >= 0 the step is x + (y >>> s), y - (x >>> s), else x - (y >>> s), y + (x >>> s). A
+  // subtraction adds the complement with a carry in of one.
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
+    logic             up;
+    logic [MAG_W-1:0] x_add;
+    logic [MAG_W-1:0] y_add;
+    logic [  LOW_W:0] x_sum_low;
+    logic [  LOW_W:0] y_sum_low;
+
+    assign up = y[s] >= 0;
+    assign x_add = up ? MAG_W'(y[s] >>> s) : ~MAG_W'(y[s] >>> s);
+    assign y_add = up ? ~MAG_W'(x[s] >>> s) : MAG_W'(x[s] >>> s);
+    assign x_sum_low = (LOW_W + 1)'(x[s][LOW_W-1:0]) + (LOW_W + 1)'(x_add[LOW_W-1:0]) +
+                       (LOW_W + 1)'(!up);
+    assign y_sum_low = (LOW_W + 1)'(y[s][LOW_W-1:0]) + (LOW_W + 1)'(y_add[LOW_W-1:0]) +
+                       (LOW_W + 1)'(up);
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        valid[s+1] <= 1'b0;
+        half_valid[s] <= 1'b0;
+        valid[s+1]    <= 1'b0;
       end else begin
-        valid[s+1] <= valid[s];
+        half_valid[s] <= valid[s];
+        valid[s+1]    <= half_valid[s];
       end
     end
 
+    // low half
     always_ff @(posedge clk) begin
-      tag[s+1] <= tag[s];
-      if (y[s] >= 0) begin
-        x[s+1] <= x[s] + (y[s] >>> s);
-        y[s+1] <= y[s] - (x[s] >>> s);
-        z[s+1] <= z[s] + ATAN[s];
-      end else begin
-        x[s+1] <= x[s] - (y[s] >>> s);
-        y[s+1] <= y[s] + (x[s] >>> s);
-        z[s+1] <= z[s] - ATAN[s];
-      end
+      half_tag[s] <= tag[s];
+      x_low[s]    <= x_sum_low[LOW_W-1:0];
+      y_low[s]    <= y_sum_low[LOW_W-1:0];
+      x_carry[s]  <= x_sum_low[LOW_W];
+      y_carry[s]  <= y_sum_low[LOW_W];
+      x_high_a[s] <= x[s][MAG_W-1:LOW_W];
+      x_high_b[s] <= x_add[MAG_W-1:LOW_W];
+      y_high_a[s] <= y[s][MAG_W-1:LOW_W];
+      y_high_b[s] <= y_add[MAG_W-1:LOW_W];
+      half_z[s]   <= up ? z[s] + ATAN[s] : z[s] - ATAN[s];
+    end
+
+    // high half
+    always_ff @(posedge clk) begin
+      tag[s+1] <= half_tag[s];
+      x[s+1]   <= {x_high_a[s] + x_high_b[s] + HIGH_W'(x_carry[s]), x_low[s]};
+      y[s+1]   <= {y_high_a[s] + y_high_b[s] + HIGH_W'(y_carry[s]), y_low[s]};
+      z[s+1]   <= half_z[s];
     end
   end
 

@@ -50,24 +50,30 @@ module lao_trk_core
     S_ACCUM  = 5'd3,
     S_CORDIC = 5'd4,
     S_PREP   = 5'd5,
-    S_NORM   = 5'd6,
-    S_DIV1   = 5'd7,
-    S_MUL1   = 5'd8,
-    S_DIV2   = 5'd9,
-    S_MUL2   = 5'd10,
-    S_FILT1  = 5'd11,
-    S_FILT2  = 5'd12,
-    S_FILT3  = 5'd13,
-    S_MUL3   = 5'd14,
-    S_FILT4  = 5'd15,
-    S_LOG    = 5'd16,
-    S_MUL4   = 5'd17,
-    S_SIDE   = 5'd18,
-    S_MUL5   = 5'd19,
-    S_SLEW   = 5'd20,
-    S_SYNC   = 5'd21,
-    S_WRITE  = 5'd22,
-    S_REPORT = 5'd23
+    S_SUM    = 5'd6,
+    S_NORM   = 5'd7,
+    S_RATIO  = 5'd8,
+    S_DIV1   = 5'd9,
+    S_MUL1   = 5'd10,
+    S_DIV2   = 5'd11,
+    S_MUL2   = 5'd12,
+    S_FILT1  = 5'd13,
+    S_FILT2  = 5'd14,
+    S_FILT3  = 5'd15,
+    S_FILT4  = 5'd16,
+    S_FILT5  = 5'd17,
+    S_FILT6  = 5'd18,
+    S_MUL3   = 5'd19,
+    S_FILT7  = 5'd20,
+    S_FILT8  = 5'd21,
+    S_LOG    = 5'd22,
+    S_MUL4   = 5'd23,
+    S_SIDE   = 5'd24,
+    S_MUL5   = 5'd25,
+    S_SLEW   = 5'd26,
+    S_SYNC   = 5'd27,
+    S_WRITE  = 5'd28,
+    S_REPORT = 5'd29
   } seq_state_e;
 
   // report slots, in the order they leave
@@ -110,10 +116,6 @@ module lao_trk_core
   logic [MAG_W-1:0] mag[NUM_CORDIC_OPS];
   logic signed [ANG_W-1:0] err_phase;
   logic signed [ANG_W-1:0] err_freq;
-  logic [MAG_W:0] early_main;
-  logic [MAG_W:0] late_main;
-  logic [MAG_W:0] early_side;
-  logic [MAG_W:0] late_side;
   logic [OFF_W-1:0] half_main;
   logic signed [DIVY_W-1:0] num_main;
   logic [DIVX_W-1:0] den_main;
@@ -124,12 +126,15 @@ module lao_trk_core
   logic signed [ANG_W+1:0] d_side;
   logic signed [PROD_W-1:0] prod[12];
 
+  logic signed [LSUM_W-1:0] sp_next_q;
   logic signed [FILT_W-1:0] w3_new;
   logic signed [FILT_W-1:0] w2_new;
   logic signed [FILT_W-1:0] v2_new;
   logic signed [CARR_W-1:0] carr_new;
   logic [RATE_W-1:0] rate_new;
   logic signed [CARR_W-1:0] carr_delta;
+  logic [7:0] filt_step;  // one per filter step
+  logic [3:0] disc_step;
 
   logic signed [LSUM_W-1:0] side_mean;
   logic side_full;
@@ -151,6 +156,10 @@ module lao_trk_core
   logic [3:0][31:0] report_value;
   logic [1:0] sym_pend;
   sym_state_t [1:0] sym_out;
+  logic rpt_next_valid;
+  report_t rpt_next;
+  logic sym_next_valid;
+  symbol_t sym_next;
 
   // STEP RESULTS
   logic [3:0] rpt_set;
@@ -162,19 +171,6 @@ module lao_trk_core
   logic held_next;
   logic [ECNT_W-1:0] n_next;
   logic signed [ANG_W-1:0] phase_diff;
-  logic [MAG_W:0] sum_main;
-  logic [MAG_W:0] sum_side;
-  logic [5:0] shift_main;
-  logic [5:0] shift_side;
-  logic signed [FILT_W+3:0] w3_sum;
-  logic signed [FILT_W+3:0] w2_sum;
-  logic signed [FILT_W+3:0] v2_sum;
-  logic signed [FILT_W+3:0] carr_sum;
-  logic signed [FILT_W+3:0] carr_round;
-  logic signed [FILT_W+3:0] rate_sum;
-  logic signed [FILT_W+3:0] rate_round;
-  logic signed [CARR_W:0] delta_wide;
-  logic signed [PROD_W-17:0] fll_term;
   logic [8:0] win_size;
   logic signed [LSUM_W-1:0] sp_next;
   logic [WCNT_W-1:0] sp_cnt_next;
@@ -210,7 +206,7 @@ module lao_trk_core
 
   lao_trk_lock u_lock (
     .clk           (clk),
-    .window_step   (state == S_FILT4),
+    .window_step   (state == S_FILT8),
     .log_step      (state == S_LOG),
     .cn0_step      (state == S_SIDE),
     .report_step   (state == S_SLEW),
@@ -309,7 +305,7 @@ module lao_trk_core
   end
 
   assign cfg_chan = head.chan;
-  assign state_re = (state == S_IDLE) && head_valid;
+  assign state_re = state == S_READ;
   assign state_raddr = ADDR_W'(head.chan);
   assign state_waddr = ADDR_W'(head.chan);
   assign state_wdata = st;
@@ -341,12 +337,18 @@ module lao_trk_core
         S_READ:  state <= S_LOAD;
         S_LOAD:  state <= S_ACCUM;
         S_ACCUM: state <= held_next ? S_WRITE : S_CORDIC;
-        S_PREP:  state <= S_NORM;
-        S_NORM:  state <= S_DIV1;
+        S_PREP:  state <= S_SUM;
+        S_SUM:   state <= S_NORM;
+        S_NORM:  state <= S_RATIO;
+        S_RATIO: state <= S_DIV1;
         S_FILT1: state <= S_FILT2;
         S_FILT2: state <= S_FILT3;
-        S_FILT3: state <= S_MUL3;
-        S_FILT4: state <= win_close_now ? S_LOG : S_SYNC;
+        S_FILT3: state <= S_FILT4;
+        S_FILT4: state <= S_FILT5;
+        S_FILT5: state <= S_FILT6;
+        S_FILT6: state <= S_MUL3;
+        S_FILT7: state <= S_FILT8;
+        S_FILT8: state <= win_close_now ? S_LOG : S_SYNC;
         S_LOG: begin
           if (log_done) begin
             state <= S_MUL4;
@@ -380,7 +382,7 @@ module lao_trk_core
               S_MUL1:   state <= S_DIV2;
               S_DIV2:   state <= S_MUL2;
               S_MUL2:   state <= S_FILT1;
-              S_MUL3:   state <= S_FILT4;
+              S_MUL3:   state <= S_FILT7;
               S_MUL4:   state <= S_SIDE;
               default:  state <= S_SLEW;
             endcase
@@ -411,6 +413,54 @@ module lao_trk_core
     end
   end
 
+  // DISCRIMINATOR INPUTS
+  lao_trk_disc u_disc (
+    .clk      (clk),
+    .step     (disc_step),
+    .mag      (mag),
+    .pilot    (pilot),
+    .joint    (joint),
+    .mode_b   (mode_b),
+    .off_fb   (cfg.off_fb),
+    .off_sb   (cfg.off_sb),
+    .half_main(half_main),
+    .num_main (num_main),
+    .den_main (den_main),
+    .num_side (num_side),
+    .den_side (den_side)
+  );
+
+  assign disc_step = {state == S_RATIO, state == S_NORM, state == S_SUM, state == S_PREP};
+
+  // LOOP FILTERS
+  lao_trk_filt u_filt (
+    .clk       (clk),
+    .step      (filt_step),
+    .st        (st),
+    .prod      (prod),
+    .w3_new    (w3_new),
+    .w2_new    (w2_new),
+    .v2_new    (v2_new),
+    .carr_new  (carr_new),
+    .carr_delta(carr_delta),
+    .rate_new  (rate_new)
+  );
+
+  always_comb begin
+    filt_step = '0;
+    case (state)
+      S_FILT1: filt_step[0] = 1'b1;
+      S_FILT2: filt_step[1] = 1'b1;
+      S_FILT3: filt_step[2] = 1'b1;
+      S_FILT4: filt_step[3] = 1'b1;
+      S_FILT5: filt_step[4] = 1'b1;
+      S_FILT6: filt_step[5] = 1'b1;
+      S_FILT7: filt_step[6] = 1'b1;
+      S_FILT8: filt_step[7] = 1'b1;
+      default: ;
+    endcase
+  end
+
   // LOAD AND ACCUMULATION
   lao_trk_load #(
     .DATA_TAPS_EN(DATA_TAPS_EN)
@@ -429,63 +479,14 @@ module lao_trk_core
     .sym_pend_next(sym_pend_next)
   );
 
-  // DISCRIMINATOR INPUTS
   always_comb begin
     phase_diff = phi - st.phi_prev;
-    if (pilot && joint) begin
-      early_main = (MAG_W + 1)'(mag[1]);
-      late_main  = (MAG_W + 1)'(mag[2]);
-      half_main  = cfg.off_fb;
-    end else if (mode_b) begin
-      early_main = (MAG_W + 1)'(mag[4]);
-      late_main  = (MAG_W + 1)'(mag[6]);
-      half_main  = cfg.off_sb;
-    end else if (joint) begin
-      early_main = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
-      late_main  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
-      half_main  = cfg.off_sb;
-    end else begin
-      early_main = (MAG_W + 1)'(mag[3]);
-      late_main  = (MAG_W + 1)'(mag[5]);
-      half_main  = cfg.off_sb;
-    end
-    early_side = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
-    late_side  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
-    sum_main   = early_main + late_main;
-    sum_side   = early_side + late_side;
-    shift_main = (bitlen(sum_main) > 6'd24) ? bitlen(sum_main) - 6'd24 : 6'd0;
-    shift_side = (bitlen(sum_side) > 6'd24) ? bitlen(sum_side) - 6'd24 : 6'd0;
   end
 
-  // FILTER AND WINDOW ARITHMETIC
+  // WINDOW ARITHMETIC
   always_comb begin
-    // The FLL term is selected with an if because a ?: with an unsigned zero would turn the shift
-    // of the signed product into a logical one.
-    if (st.flock) begin
-      fll_term = '0;
-    end else begin
-      fll_term = (PROD_W - 16)'(prod[5] >>> 16);
-    end
-    w3_sum = (FILT_W + 4)'(st.w3) + (FILT_W + 4)'(prod[2] >>> 16);
-    w2_sum = (FILT_W + 4)'(st.w2) + (FILT_W + 4)'(w3_new >>> 16) +
-             (FILT_W + 4)'(prod[3] >>> 24) + (FILT_W + 4)'(fll_term);
-    v2_sum = (FILT_W + 4)'(st.v2) + (FILT_W + 4)'(prod[6] >>> 24);
-    carr_sum = (FILT_W + 4)'(sat40((FILT_W + 4)'(w2_new) + (FILT_W + 4)'(prod[4] >>> 16))) +
-        44'sd128;
-    carr_round = carr_sum >>> 8;
-    delta_wide = (CARR_W + 1)'(carr_new) - (CARR_W + 1)'(st.carr_base);
-    if (delta_wide > 33'sh0_7FFF_FFFF) begin
-      carr_delta = 32'sh7FFF_FFFF;
-    end else if (delta_wide < -33'sh0_8000_0000) begin
-      carr_delta = 32'sh8000_0000;
-    end else begin
-      carr_delta = CARR_W'(delta_wide);
-    end
     d_main = (ANG_W + 2)'(prod[0] >>> 8);
     d_side = (ANG_W + 2)'(prod[1] >>> 8);
-    rate_sum   = ((FILT_W + 4)'({1'b0, st.rate_base}) <<< 8) + (FILT_W + 4)'(prod[8] >>> 14) +
-                 (FILT_W + 4)'(v2_new) + (FILT_W + 4)'(prod[7] >>> 16) + 44'sd128;
-    rate_round = rate_sum >>> 8;
 
     win_size = 9'd1 << coef.wl;
     sp_next = st.sp_sum;
@@ -532,48 +533,9 @@ module lao_trk_core
         end
       end
 
-      S_NORM: begin
-        if (sum_main == '0) begin
-          num_main <= '0;
-          den_main <= DIVX_W'(1);
-        end else begin
-          num_main <= (DIVY_W'(early_main >> shift_main) - DIVY_W'(late_main >> shift_main)) <<< 16;
-          den_main <= DIVX_W'((early_main >> shift_main) + (late_main >> shift_main));
-        end
-        if (sum_side == '0) begin
-          num_side <= '0;
-          den_side <= DIVX_W'(1);
-        end else begin
-          num_side <= (DIVY_W'(early_side >> shift_side) - DIVY_W'(late_side >> shift_side)) <<< 16;
-          den_side <= DIVX_W'((early_side >> shift_side) + (late_side >> shift_side));
-        end
-      end
+      S_FILT1: sp_next_q <= sp_next;
 
-      S_FILT1: w3_new <= sat40(w3_sum);
-
-      S_FILT2: begin
-        w2_new <= sat40(w2_sum);
-        v2_new <= sat40(v2_sum);
-      end
-
-      S_FILT3: begin
-        if (carr_round > 44'sh0_7FFF_FFFF) begin
-          carr_new <= 32'sh7FFF_FFFF;
-        end else if (carr_round < -44'sh0_8000_0000) begin
-          carr_new <= -32'sh8000_0000;
-        end else begin
-          carr_new <= CARR_W'(carr_round);
-        end
-      end
-
-      S_FILT4: begin
-        if (rate_round < 0) begin
-          rate_new <= '0;
-        end else if (rate_round > 44'sh0_FFFF_FFFF) begin
-          rate_new <= '1;
-        end else begin
-          rate_new <= RATE_W'(rate_round);
-        end
+      S_FILT8: begin
         st            <= st_lock;
         st.w3         <= w3_new;
         st.w2         <= w2_new;
@@ -581,7 +543,7 @@ module lao_trk_core
         st.last_carr  <= carr_new;
         st.phi_prev   <= phi;
         st.prev_valid <= 1'b1;
-        side_mean     <= sp_next >>> coef.wl;
+        side_mean     <= sp_next_q >>> coef.wl;
         side_full     <= sp_cnt_next == WCNT_W'(win_size);
         if (win_close_now) begin
           st.win_cnt <= '0;
@@ -590,7 +552,7 @@ module lao_trk_core
         end else begin
           st.win_cnt <= st.win_cnt + 1'b1;
           st.sp_cnt  <= sp_cnt_next;
-          st.sp_sum  <= sp_next;
+          st.sp_sum  <= sp_next_q;
         end
       end
 
@@ -651,28 +613,43 @@ module lao_trk_core
 
   // OUTPUTS
   always_comb begin
-    rpt_valid = 1'b0;
-    rpt       = '0;
+    rpt_next_valid = 1'b0;
+    rpt_next       = '0;
     if (state == S_REPORT) begin
       for (int r = 3; r >= 0; r--) begin
         if (rpt_pend[r]) begin
-          rpt_valid = 1'b1;
-          rpt.kind  = report_kind[r];
-          rpt.value = report_value[r];
+          rpt_next_valid = 1'b1;
+          rpt_next.kind  = report_kind[r];
+          rpt_next.value = report_value[r];
         end
       end
     end
-    rpt.chan    = head.chan;
-    rpt.gen     = head.gen;
-    rpt.time_at = head.time_at;
+    rpt_next.chan    = head.chan;
+    rpt_next.gen     = head.gen;
+    rpt_next.time_at = head.time_at;
 
-    sym_valid   = (state == S_REPORT) && (sym_pend != '0);
-    sym.chan    = head.chan;
-    sym.gen     = head.gen;
-    sym.code    = !sym_pend[0];
-    sym.time_at = sym_pend[0] ? sym_out[0].time_at : sym_out[1].time_at;
-    sym.sum_i   = sym_pend[0] ? sym_out[0].total.i : sym_out[1].total.i;
-    sym.sum_q   = sym_pend[0] ? sym_out[0].total.q : sym_out[1].total.q;
+    sym_next_valid   = (state == S_REPORT) && (sym_pend != '0);
+    sym_next.chan    = head.chan;
+    sym_next.gen     = head.gen;
+    sym_next.code    = !sym_pend[0];
+    sym_next.time_at = sym_pend[0] ? sym_out[0].time_at : sym_out[1].time_at;
+    sym_next.sum_i   = sym_pend[0] ? sym_out[0].total.i : sym_out[1].total.i;
+    sym_next.sum_q   = sym_pend[0] ? sym_out[0].total.q : sym_out[1].total.q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rpt_valid <= 1'b0;
+      sym_valid <= 1'b0;
+    end else begin
+      rpt_valid <= rpt_next_valid;
+      sym_valid <= sym_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rpt <= rpt_next;
+    sym <= sym_next;
   end
 
 endmodule

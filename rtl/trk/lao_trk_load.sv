@@ -22,6 +22,48 @@ module lao_trk_load
   output logic       [               1:0] sym_pend_next
 );
 
+  // WIDE SUMS
+  sum_t [1:0] sym_sum;
+  sum_t [NUM_PILOT_TAPS-1:0] ext_sum;
+
+  for (genvar j = 0; j < 2; j++) begin : g_sym
+    localparam logic [3:0] TAP = (j == 0) ? TAP_AD_P : TAP_BD_P;
+
+    lao_trk_add #(
+      .WIDTH(SUM_W)
+    ) u_add_i (
+      .a  (st.sym[j].total.i),
+      .b  (SUM_W'(head.taps[TAP].i)),
+      .sum(sym_sum[j].i)
+    );
+
+    lao_trk_add #(
+      .WIDTH(SUM_W)
+    ) u_add_q (
+      .a  (st.sym[j].total.q),
+      .b  (SUM_W'(head.taps[TAP].q)),
+      .sum(sym_sum[j].q)
+    );
+  end
+
+  for (genvar t = 0; t < NUM_PILOT_TAPS; t++) begin : g_ext
+    lao_trk_add #(
+      .WIDTH(SUM_W)
+    ) u_add_i (
+      .a  (st.ext_sum[t].i),
+      .b  (SUM_W'(head.taps[PILOT_TAP[t]].i)),
+      .sum(ext_sum[t].i)
+    );
+
+    lao_trk_add #(
+      .WIDTH(SUM_W)
+    ) u_add_q (
+      .a  (st.ext_sum[t].q),
+      .b  (SUM_W'(head.taps[PILOT_TAP[t]].q)),
+      .sum(ext_sum[t].q)
+    );
+  end
+
   // REINITIALISATION
   always_comb begin
     st_loaded = state_rdata;
@@ -63,16 +105,14 @@ module lao_trk_load
         st_accum.sym[j].total.i = SUM_W'(head.taps[tap].i);
         st_accum.sym[j].total.q = SUM_W'(head.taps[tap].q);
       end else if (st.sym[j].open) begin
-        st_accum.sym[j].total.i = st.sym[j].total.i + SUM_W'(head.taps[tap].i);
-        st_accum.sym[j].total.q = st.sym[j].total.q + SUM_W'(head.taps[tap].q);
+        st_accum.sym[j].total = sym_sum[j];
       end
     end
 
     held_next = 1'b0;
     if (pilot) begin
       for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
-        taps_next[t].i = st.ext_sum[t].i + SUM_W'(head.taps[PILOT_TAP[t]].i);
-        taps_next[t].q = st.ext_sum[t].q + SUM_W'(head.taps[PILOT_TAP[t]].q);
+        taps_next[t] = ext_sum[t];
       end
       n_next = st.ext_count + ECNT_W'(head.count);
       if (9'(st.ext_cnt) + 9'd1 < 9'(n_ext)) begin

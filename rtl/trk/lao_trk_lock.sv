@@ -53,6 +53,7 @@ module lao_trk_lock
   logic [LSUM_W-1:0] fe_next;
   logic [LSUM_W-1:0] ce_next;
   logic [MAG_W-1:0] mag_change;
+  logic [MAG_W-1:0] mag_change_q;
   logic lock_now;
   logic plock_now;
   logic flock_now;
@@ -63,7 +64,7 @@ module lao_trk_lock
   always_comb begin
     mag_change = (mag_prompt >= st.mag_prev) ? mag_prompt - st.mag_prev : st.mag_prev - mag_prompt;
     a_next = st.a_sum + ASUM_W'(mag_prompt);
-    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change) : '0);
+    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change_q) : '0);
     abs_phase = (err_phase < 0) ? -(ANG_W + 1)'(err_phase) : (ANG_W + 1)'(err_phase);
     pe_next = st.pe_sum + LSUM_W'(abs_phase);
     fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
@@ -108,7 +109,11 @@ module lao_trk_lock
   assign cn0_rpt_value = {16'd0, cn0};
 
   // WINDOW CLOSE, LOGARITHMS AND ESTIMATE
+  // The magnitude change is taken from a register, because the prompt magnitude and the state are
+  // settled for many cycles before the window step, and the difference and the sum do not fit in
+  // one cycle.
   always_ff @(posedge clk) begin
+    mag_change_q <= mag_change;
     if (window_step) begin
       a_final <= a_next;
       d_final <= d_next;

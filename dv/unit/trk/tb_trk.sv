@@ -224,7 +224,8 @@ module tb_trk;
 
   // Reset in mid-burst. Queued dumps are lost, and every channel starts again with a first dump of
   // the same generation, so reinitialisation cannot rest on a generation change. The task returns on
-  // the falling edge that releases reset, ready for a dump in the first cycle after it.
+  // the falling edge before E2 of the reset exit, ready for a dump in the first cycle that can take
+  // one.
   task automatic reset_in_traffic();
     @(negedge clk);
     dump.valid = 1'b0;
@@ -233,6 +234,7 @@ module tb_trk;
     trk_tb_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    repeat (2) @(negedge clk);
   endtask
 
   // The record path stalls now and then, which the loop queue must follow. Stimulus changes on the
@@ -252,7 +254,7 @@ module tb_trk;
     dump.dump  = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    @(posedge clk);
+    repeat (3) @(posedge clk);
 
     for (int round = 0; round < NUM_ROUNDS; round++) begin
       trk_tb_round(round);
