@@ -514,4 +514,4 @@ A dump passes through these steps, each waiting for the results of the one befor
 * state write, update, then the reports and symbols, one per cycle
 
 In the unit testbench the longest time from a dump's arrival (or the previous update, if later) to
-its own update was 229 cycles, for a dump that ran a search of a 100-chip code.
+its own update was 255 cycles, for a dump that ran a search of a 100-chip code.

@@ -56,16 +56,14 @@ module lao_trk_disc
       late_main  = (MAG_W + 1)'(mag[6]);
       half_main  = off_sb;
     end else if (joint) begin
-      early_main = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
-      late_main  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
+      early_main = early_side;
+      late_main  = late_side;
       half_main  = off_sb;
     end else begin
       early_main = (MAG_W + 1)'(mag[3]);
       late_main  = (MAG_W + 1)'(mag[5]);
       half_main  = off_sb;
     end
-    early_side = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
-    late_side  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
     shift_main = (bitlen(sum_main_q) > 6'd24) ? bitlen(sum_main_q) - 6'd24 : 6'd0;
     shift_side = (bitlen(sum_side_q) > 6'd24) ? bitlen(sum_side_q) - 6'd24 : 6'd0;
     diff_main  = (NORM_W + 1)'(early_main_norm) - (NORM_W + 1)'(late_main_norm);
@@ -73,6 +71,22 @@ module lao_trk_disc
   end
 
   // WIDE SUMS
+  lao_trk_add #(
+    .WIDTH(MAG_W + 1)
+  ) u_add_early (
+    .a  ((MAG_W + 1)'(mag[3])),
+    .b  ((MAG_W + 1)'(mag[4])),
+    .sum(early_side)
+  );
+
+  lao_trk_add #(
+    .WIDTH(MAG_W + 1)
+  ) u_add_late (
+    .a  ((MAG_W + 1)'(mag[5])),
+    .b  ((MAG_W + 1)'(mag[6])),
+    .sum(late_side)
+  );
+
   lao_trk_add #(
     .WIDTH(MAG_W + 1)
   ) u_add_main (

@@ -23,6 +23,8 @@ module lao_trk_filt
   logic signed [FILT_W+3:0] w3_sum_q;
   logic signed [FILT_W+3:0] v2_sum_q;
   logic signed [FILT_W+3:0] w2_part;
+  logic signed [FILT_W+3:0] w2_fll_q;
+  logic signed [FILT_W+3:0] rate_base_part;
   logic signed [FILT_W+3:0] w2_sum_q;
   logic signed [FILT_W+3:0] carr_raw;
   logic signed [FILT_W+3:0] rate_part;
@@ -33,12 +35,14 @@ module lao_trk_filt
   logic signed [FILT_W+3:0] v2_sum;
   logic signed [FILT_W+3:0] w2_fll_sum;
   logic signed [FILT_W+3:0] w2_loop_sum;
+  logic signed [FILT_W+3:0] rate_v2_sum;
   logic signed [FILT_W+3:0] carr_sum;
   logic signed [FILT_W+3:0] carr_round;
   logic signed [FILT_W+3:0] rate_sum;
   logic signed [FILT_W+3:0] rate_round;
   logic signed [CARR_W:0] delta_wide;
   logic signed [PROD_W-17:0] fll_term;
+  logic signed [PROD_W-17:0] fll_term_q;
 
   // WIDE SUMS
   lao_trk_add #(
@@ -69,16 +73,24 @@ module lao_trk_filt
     .WIDTH(FILT_W + 4)
   ) u_add_fll (
     .a  (w2_part),
-    .b  ((FILT_W + 4)'(fll_term)),
+    .b  ((FILT_W + 4)'(fll_term_q)),
     .sum(w2_fll_sum)
   );
 
   lao_trk_add #(
     .WIDTH(FILT_W + 4)
   ) u_add_loop (
-    .a  (w2_part),
+    .a  (w2_fll_q),
     .b  ((FILT_W + 4)'(w3_new >>> 16)),
     .sum(w2_loop_sum)
+  );
+
+  lao_trk_add #(
+    .WIDTH(FILT_W + 4)
+  ) u_add_rate (
+    .a  (rate_base_part),
+    .b  ((FILT_W + 4)'(v2_new)),
+    .sum(rate_v2_sum)
   );
 
   // ROUNDING AND LIMITS
@@ -100,8 +112,8 @@ module lao_trk_filt
     end else begin
       carr_delta = CARR_W'(delta_wide);
     end
-    rate_sum   = ((FILT_W + 4)'({1'b0, st.rate_base}) <<< 8) + (FILT_W + 4)'(v2_new) +
-                 (FILT_W + 4)'(prod[7] >>> 16) + 44'sd128;
+    rate_sum   = ((FILT_W + 4)'({1'b0, st.rate_base}) <<< 8) + (FILT_W + 4)'(prod[7] >>> 16) +
+                 44'sd128;
     rate_round = rate_sum_q >>> 8;
   end
 
@@ -110,20 +122,22 @@ module lao_trk_filt
   always_ff @(posedge clk) begin
     case (1'b1)
       step[0]: begin
-        w3_sum_q <= w3_sum;
-        v2_sum_q <= v2_sum;
-        w2_part  <= w2_sum;
+        w3_sum_q   <= w3_sum;
+        v2_sum_q   <= v2_sum;
+        w2_part    <= w2_sum;
+        fll_term_q <= fll_term;
       end
 
       step[1]: begin
-        w3_new  <= sat40(w3_sum_q);
-        v2_new  <= sat40(v2_sum_q);
-        w2_part <= w2_fll_sum;
+        w3_new         <= sat40(w3_sum_q);
+        v2_new         <= sat40(v2_sum_q);
+        w2_fll_q       <= w2_fll_sum;
+        rate_base_part <= rate_sum;
       end
 
       step[2]: begin
         w2_sum_q  <= w2_loop_sum;
-        rate_part <= rate_sum;
+        rate_part <= rate_v2_sum;
       end
 
       step[3]: w2_new <= sat40(w2_sum_q);

@@ -39,6 +39,9 @@ module lao_trk_lock
 );
 
   localparam int unsigned CN0_CONST = 5795;
+  localparam int unsigned A_LOW_W = ASUM_W / 2;
+  localparam int unsigned M_LOW_W = MAG_W / 2;
+  localparam int unsigned M_HIGH_W = MAG_W - M_LOW_W;
 
   logic [ASUM_W-1:0] a_final;
   logic [ASUM_W-1:0] d_final;
@@ -52,8 +55,23 @@ module lao_trk_lock
   logic [LSUM_W-1:0] pe_next;
   logic [LSUM_W-1:0] fe_next;
   logic [LSUM_W-1:0] ce_next;
+  logic [LSUM_W-1:0] pe_sum_q;
+  logic [LSUM_W-1:0] pe_add;
+  logic [LSUM_W-1:0] fe_add;
+  logic [LSUM_W-1:0] ce_add;
+  logic [LSUM_W-1:0] fe_sum_q;
+  logic [LSUM_W-1:0] ce_sum_q;
+  logic [A_LOW_W:0] d_low_q;
+  logic [MAG_W-1:0] mag_step;  // magnitude change added to the d sum
   logic [MAG_W-1:0] mag_change;
   logic [MAG_W-1:0] mag_change_q;
+  logic [A_LOW_W:0] a_low_q;
+  logic [M_LOW_W:0] rise_low_q;  // lower halves of mag_prompt - mag_prev and the reverse
+  logic [M_LOW_W:0] fall_low_q;
+  logic [M_HIGH_W:0] rise_high;
+  logic [M_HIGH_W-1:0] fall_high;
+  logic [MAG_W-1:0] prompt_inverted;
+  logic [MAG_W-1:0] prev_inverted;
   logic lock_now;
   logic plock_now;
   logic flock_now;
@@ -62,13 +80,32 @@ module lao_trk_lock
 
   // WINDOW SUMS AND DETECTORS
   always_comb begin
-    mag_change = (mag_prompt >= st.mag_prev) ? mag_prompt - st.mag_prev : st.mag_prev - mag_prompt;
-    a_next = st.a_sum + ASUM_W'(mag_prompt);
-    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change_q) : '0);
+    prompt_inverted = ~mag_prompt;
+    prev_inverted = ~st.mag_prev;
+    rise_high = (M_HIGH_W + 1)'(mag_prompt[MAG_W-1:M_LOW_W]) +
+        (M_HIGH_W + 1)'(prev_inverted[MAG_W-1:M_LOW_W]) + (M_HIGH_W + 1)'(rise_low_q[M_LOW_W]);
+    fall_high = st.mag_prev[MAG_W-1:M_LOW_W] + prompt_inverted[MAG_W-1:M_LOW_W] +
+        M_HIGH_W'(fall_low_q[M_LOW_W]);
+    mag_change = rise_high[M_HIGH_W] ? {rise_high[M_HIGH_W-1:0], rise_low_q[M_LOW_W-1:0]} :
+        {fall_high[M_HIGH_W-1:0], fall_low_q[M_LOW_W-1:0]};
+    a_next = {
+      st.a_sum[ASUM_W-1:A_LOW_W] + (ASUM_W - A_LOW_W)'(mag_prompt[MAG_W-1:A_LOW_W]) +
+          (ASUM_W - A_LOW_W)'(a_low_q[A_LOW_W]),
+      a_low_q[A_LOW_W-1:0]
+    };
+    mag_step = st.prev_valid ? mag_change_q : '0;
+    d_next = {
+      st.d_sum[ASUM_W-1:A_LOW_W] + (ASUM_W - A_LOW_W)'(mag_step[MAG_W-1:A_LOW_W]) +
+          (ASUM_W - A_LOW_W)'(d_low_q[A_LOW_W]),
+      d_low_q[A_LOW_W-1:0]
+    };
     abs_phase = (err_phase < 0) ? -(ANG_W + 1)'(err_phase) : (ANG_W + 1)'(err_phase);
-    pe_next = st.pe_sum + LSUM_W'(abs_phase);
-    fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
-    ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
+    pe_add = st.pe_sum + LSUM_W'(abs_phase);
+    fe_add = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
+    ce_add = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
+    pe_next = pe_sum_q;
+    fe_next = fe_sum_q;
+    ce_next = ce_sum_q;
     plock_now = (pe_next >> coef.wl) <= LSUM_W'(coef.pth);
     flock_now = (fe_next >> coef.wl) <= LSUM_W'(coef.fth);
     clock_now = (ce_next >> coef.wl) <= LSUM_W'(coef.cth);
@@ -109,11 +146,20 @@ module lao_trk_lock
   assign cn0_rpt_value = {16'd0, cn0};
 
   // WINDOW CLOSE, LOGARITHMS AND ESTIMATE
-  // The magnitude change is taken from a register, because the prompt magnitude and the state are
-  // settled for many cycles before the window step, and the difference and the sum do not fit in
-  // one cycle.
+  // The window sums, the magnitude change and the lower halves of the wide sums are taken from
+  // registers, because the magnitudes, the errors and the state are settled for many cycles before
+  // the window step, and the sums and the detectors behind them do not fit in one cycle.
   always_ff @(posedge clk) begin
     mag_change_q <= mag_change;
+    rise_low_q   <= (M_LOW_W + 1)'(mag_prompt[M_LOW_W-1:0]) +
+        (M_LOW_W + 1)'(prev_inverted[M_LOW_W-1:0]) + (M_LOW_W + 1)'(1);
+    fall_low_q   <= (M_LOW_W + 1)'(st.mag_prev[M_LOW_W-1:0]) +
+        (M_LOW_W + 1)'(prompt_inverted[M_LOW_W-1:0]) + (M_LOW_W + 1)'(1);
+    a_low_q <= (A_LOW_W + 1)'(st.a_sum[A_LOW_W-1:0]) + (A_LOW_W + 1)'(mag_prompt[A_LOW_W-1:0]);
+    d_low_q <= (A_LOW_W + 1)'(st.d_sum[A_LOW_W-1:0]) + (A_LOW_W + 1)'(mag_step[A_LOW_W-1:0]);
+    pe_sum_q <= pe_add;
+    fe_sum_q <= fe_add;
+    ce_sum_q <= ce_add;
     if (window_step) begin
       a_final <= a_next;
       d_final <= d_next;
