@@ -1,9 +1,13 @@
 # FORMAL PROOFS
 # Each .sby file has a prove task, closed by k-induction or by PDR, and a cover task that shows the
 # harness reaches the states its properties are about. A failed, undecided or timed-out task fails.
+# A bounded proof has a bmc task in place of the prove task, which passes only when no assertion
+# fails up to the depth that its .sby file states, and a reach task in place of the cover task,
+# a bounded check of the negated cover that must fail.
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp rep_axi
+FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp rep_axi trk_queue
+FORMAL_BOUNDED := trk_bound
 SBY            ?= sby
 FORMAL_TIMEOUT ?= 1200
 
@@ -16,6 +20,9 @@ define formal_task
 	  > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1 || \
 	  { tail -20 $(FORMAL_BUILD)/$(1)_$(2).log; echo "formal $(1) $(2): FAIL"; exit 1; }
 	grep -q '^PASS' $(FORMAL_BUILD)/$(1)_$(2)/status || { echo "formal $(1) $(2): no PASS status"; exit 1; }
+	$(if $(filter reach,$(2)),grep -q 'returned FAIL' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt || \
+	  { echo "formal $(1) $(2): no trace reached"; exit 1; })
+	$(if $(filter bmc,$(2)),grep -E 'Checking assertions in step|bmc3|[Dd]epth' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt | tail -1)
 	$(if $(filter prove,$(2)),grep -Eq 'successful proof by k-induction|\(abc pdr\) returned PASS' \
 	  $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt || { echo "formal $(1) $(2): no unbounded proof"; exit 1; })
 	$(if $(filter cover,$(2)),! grep -q 'unreached cover statement' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt || \
@@ -30,12 +37,20 @@ formal-$(1):
 	$$(call formal_task,$(1),cover)
 endef
 
+define formal_bounded
+.PHONY: formal-$(1)
+formal-$(1):
+	$$(call formal_task,$(1),bmc)
+	$$(call formal_task,$(1),reach)
+endef
+
 $(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(p))))
+$(foreach p,$(FORMAL_BOUNDED),$(eval $(call formal_bounded,$(p))))
 
 .PHONY: formal
 formal:
 	@passed=0; failed=0; failures=""; \
-	for p in $(FORMAL_PROOFS); do \
+	for p in $(FORMAL_PROOFS) $(FORMAL_BOUNDED); do \
 	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-$$p; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); failures="$$failures $$p"; fi; \
 	done; \

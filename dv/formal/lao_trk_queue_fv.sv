@@ -1,0 +1,162 @@
+// Formal harness of the loop queue with one tracked dump and a reference count.
+module lao_trk_queue_fv
+  import lao_pkg::*;
+#(
+    parameter int unsigned DEPTH = 4
+) (
+    input logic clk,
+
+    // free inputs, chosen by the solver in every cycle
+    input logic  reset_pick,
+    input logic  push,
+    input dump_t push_dump,
+    input logic  pop,
+    input logic  track_pick
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned MAX_WAIT = 2;  // cycles from a stored dump to a valid head
+
+  // RESET
+  logic first = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  assign rst_n = !first && !reset_pick;
+
+  // DUT
+  logic           head_valid;
+  dump_t          head;
+  logic [PTR_W:0] occupancy;
+  logic           overflow;
+
+  lao_trk_queue #(
+      .DEPTH(DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_dump (push_dump),
+      .head_valid(head_valid),
+      .head      (head),
+      .pop       (pop),
+      .occupancy (occupancy),
+      .overflow  (overflow)
+  );
+
+  // NEIGHBOUR RULES
+  // The datapath pops only a valid head, and the queue is deeper than the dumps that can be in
+  // flight, so no dump arrives while it is full.
+  always_comb begin
+    assume (!pop || head_valid);
+    assume (!push || occupancy < (PTR_W + 1)'(DEPTH));
+  end
+
+  // REFERENCE COUNT
+  logic [PTR_W:0] ref_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ref_count <= '0;
+    else ref_count <= ref_count + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
+  end
+
+  // TRACKED DUMP
+  // One push, picked freely, is followed to the head. The dumps ahead of it are counted down by the
+  // pops, so it must be the head popped when none is left ahead.
+  logic           tracking;
+  logic           tracked_out;
+  dump_t          tracked_dump;
+  logic [PTR_W:0] ahead;
+  logic [PTR_W:0] ahead_at_push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracking    <= 1'b0;
+      tracked_out <= 1'b0;
+    end else begin
+      if (tracking && pop) begin
+        if (ahead == '0) begin
+          tracking    <= 1'b0;
+          tracked_out <= 1'b1;
+        end else begin
+          ahead <= ahead - 1'b1;
+        end
+      end
+      if (!tracking && !tracked_out && push && track_pick) begin
+        tracking      <= 1'b1;
+        tracked_dump  <= push_dump;
+        ahead         <= ref_count - (PTR_W + 1)'(pop);
+        ahead_at_push <= ref_count - (PTR_W + 1)'(pop);
+      end
+    end
+  end
+
+  // HEAD WAIT
+  logic [1:0] wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || head_valid || ref_count == '0) wait_cycles <= '0;
+    else wait_cycles <= wait_cycles + 1'b1;
+  end
+
+  // OCCUPANCY
+  a_occupancy_counts_dumps :
+  assert property (@(posedge clk) !rst_n || occupancy == ref_count);
+
+  a_no_overflow :
+  assert property (@(posedge clk) !rst_n || !overflow);
+
+  // EXACTLY ONCE, IN ORDER
+  a_tracked_held :
+  assert property (@(posedge clk) !rst_n || !tracking || ahead < ref_count);
+
+  a_tracked_leaves_in_order :
+  assert property (@(posedge clk)
+      !rst_n || !tracking || !pop || ahead != '0 || head == tracked_dump);
+
+  a_head_within_wait :
+  assert property (@(posedge clk) !rst_n || wait_cycles <= 2'(MAX_WAIT));
+
+  // REACHABILITY
+  c_tracked_through_full :
+  cover property (@(posedge clk)
+      rst_n && tracking && pop && ahead == '0 && ahead_at_push == (PTR_W + 1)'(DEPTH - 1));
+
+  c_full_head_waits :
+  cover property (@(posedge clk) rst_n && head_valid && !pop && occupancy == (PTR_W + 1)'(DEPTH));
+
+  // INDUCTION HELPERS
+  // Internal relations that hold in every reachable state, so that k-induction closes. The tracked
+  // dump is at the head, in the RAM read register, or still in the RAM.
+  logic [PTR_W:0] in_flight;
+  logic [PTR_W:0] ram_ahead;
+  logic [PTR_W-1:0] tracked_addr;
+
+  assign in_flight    = (PTR_W + 1)'(head_valid) + (PTR_W + 1)'(u_queue.read_busy);
+  assign ram_ahead    = ahead - in_flight;
+  assign tracked_addr = u_queue.rd_ptr + PTR_W'(ram_ahead);
+
+  a_stored :
+  assert property (@(posedge clk)
+      !rst_n || 32'(ref_count) == 32'(u_queue.stored) + 32'(in_flight));
+
+  a_pointers :
+  assert property (@(posedge clk) !rst_n || u_queue.wr_ptr == u_queue.rd_ptr + PTR_W'(u_queue.stored));
+
+  a_tracked_at_head :
+  assert property (@(posedge clk)
+      !rst_n || !tracking || !head_valid || ahead != '0 || head == tracked_dump);
+
+  a_tracked_in_read :
+  assert property (@(posedge clk)
+      !rst_n || !tracking || !u_queue.read_busy || ahead != (PTR_W + 1)'(head_valid) ||
+      u_queue.read_data == tracked_dump);
+
+  a_tracked_in_ram :
+  assert property (@(posedge clk)
+      !rst_n || !tracking || ahead < in_flight || u_queue.u_ram.u_peek.word == tracked_dump);
+
+endmodule
+
+bind lao_ram_1r1w lao_fv_peek #(.WIDTH(WIDTH)) u_peek (.word(mem[lao_trk_queue_fv.tracked_addr]));
