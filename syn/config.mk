@@ -13,8 +13,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+include $(PNR_SYN_DIR)/ram_macros.mk
+export ADDITIONAL_LEFS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
@@ -32,6 +33,9 @@ export HOLD_SLACK_MARGIN ?= 10
 # The SDC leaves rst_n untimed until the reset net has been buffered. This hook times it again from
 # clock tree synthesis on, so repair and every later report see the reset paths.
 export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timed.tcl
+
+# HOLD REPAIR AFTER CLOCK TREE SYNTHESIS
+export POST_CTS_TCL = $(PNR_SYN_DIR)/hold_repair.tcl
 
 # SIGNOFF
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/signoff.tcl

@@ -6,7 +6,7 @@
 # a bounded check of the negated cover that must fail.
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp rep_axi trk_queue
+FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp nco_seq rep_axi trk_queue
 FORMAL_BOUNDED := trk_bound
 SBY            ?= sby
 FORMAL_TIMEOUT ?= 1200
