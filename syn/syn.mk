@@ -33,11 +33,12 @@ BLOCK_PARAMS_reduced := ACQ_EN=0
 BLOCK_BUILD_reduced  := 01000361
 BLOCK_LISTS_default  := $(RTL_DIR)/builds/default.f
 
-# The NCO, replica and correlator units exceed 40,000 cells at eight engines, so their blocks are
-# built and laid out with one engine.
+# The NCO, replica, correlator and loop units exceed 40,000 cells at eight engines, so their blocks
+# are built and laid out with one engine.
 BLOCK_PARAMS_nco  := NUM_ENGINES=1
 BLOCK_PARAMS_rep  := NUM_ENGINES=1
 BLOCK_PARAMS_corr := NUM_ENGINES=1
+BLOCK_PARAMS_trk  := NUM_ENGINES=1
 
 block_top    = $(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)

@@ -77,6 +77,8 @@ module lao_trk_lock
   logic flock_now;
   logic clock_now;
   logic [63:0] log_in;
+  logic [63:0] log_in_q;
+  logic [1:0] log_slot;
 
   // WINDOW SUMS AND DETECTORS
   always_comb begin
@@ -139,7 +141,8 @@ module lao_trk_lock
     endcase
   end
 
-  assign log_done      = log_idx == 3'd4;
+  assign log_done      = log_idx == 3'd5;
+  assign log_slot      = 2'(log_idx - 3'd1);
   assign lock_rpt_set  = window_step && win_close && (lock_now != st.locked);
   assign cn0_rpt_set   = report_step;
   assign cn0_rpt_kind  = RPT_CN0;
@@ -170,13 +173,16 @@ module lao_trk_lock
       end
     end
 
+    // Each logarithm is taken of an input registered in the step before, because the input
+    // choice and the logarithm do not fit in one cycle, so the estimate follows one step later.
     if (log_step) begin
-      log_idx <= log_idx + 1'b1;
-      if (log_idx < 3'd4) begin
-        log_val[log_idx[1:0]] <= log2_q88(log_in);
-      end else begin
+      log_idx  <= log_idx + 1'b1;
+      log_in_q <= log_in;
+      if (log_idx == 3'd5) begin
         cn0_x <= 20'sd2 * (20'(log_val[0]) - 20'(log_val[1])) + 20'(CN0_CONST) -
                  20'(log_val[2]) - 20'(log_val[3]) + 20'sd8192;
+      end else if (log_idx != 3'd0) begin
+        log_val[log_slot] <= log2_q88(log_in_q);
       end
     end
 
