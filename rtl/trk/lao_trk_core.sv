@@ -50,24 +50,30 @@ module lao_trk_core
     S_ACCUM  = 5'd3,
     S_CORDIC = 5'd4,
     S_PREP   = 5'd5,
-    S_NORM   = 5'd6,
-    S_DIV1   = 5'd7,
-    S_MUL1   = 5'd8,
-    S_DIV2   = 5'd9,
-    S_MUL2   = 5'd10,
-    S_FILT1  = 5'd11,
-    S_FILT2  = 5'd12,
-    S_FILT3  = 5'd13,
-    S_MUL3   = 5'd14,
-    S_FILT4  = 5'd15,
-    S_LOG    = 5'd16,
-    S_MUL4   = 5'd17,
-    S_SIDE   = 5'd18,
-    S_MUL5   = 5'd19,
-    S_SLEW   = 5'd20,
-    S_SYNC   = 5'd21,
-    S_WRITE  = 5'd22,
-    S_REPORT = 5'd23
+    S_SUM    = 5'd6,
+    S_NORM   = 5'd7,
+    S_RATIO  = 5'd8,
+    S_DIV1   = 5'd9,
+    S_MUL1   = 5'd10,
+    S_DIV2   = 5'd11,
+    S_MUL2   = 5'd12,
+    S_FILT1  = 5'd13,
+    S_FILT2  = 5'd14,
+    S_FILT3  = 5'd15,
+    S_FILT4  = 5'd16,
+    S_FILT5  = 5'd17,
+    S_FILT6  = 5'd18,
+    S_MUL3   = 5'd19,
+    S_FILT7  = 5'd20,
+    S_FILT8  = 5'd21,
+    S_LOG    = 5'd22,
+    S_MUL4   = 5'd23,
+    S_SIDE   = 5'd24,
+    S_MUL5   = 5'd25,
+    S_SLEW   = 5'd26,
+    S_SYNC   = 5'd27,
+    S_WRITE  = 5'd28,
+    S_REPORT = 5'd29
   } seq_state_e;
 
   // report slots, in the order they leave
@@ -81,7 +87,6 @@ module lao_trk_core
   localparam int unsigned NUM_MUL1_OPS = 6;
   localparam int unsigned NUM_MUL2_OPS = 2;
   localparam int unsigned NUM_MUL4_OPS = 2;
-  localparam int unsigned CN0_CONST = 5795;
 
   seq_state_e state;
   logic [3:0] issue_idx;
@@ -111,10 +116,6 @@ module lao_trk_core
   logic [MAG_W-1:0] mag[NUM_CORDIC_OPS];
   logic signed [ANG_W-1:0] err_phase;
   logic signed [ANG_W-1:0] err_freq;
-  logic [MAG_W:0] early_main;
-  logic [MAG_W:0] late_main;
-  logic [MAG_W:0] early_side;
-  logic [MAG_W:0] late_side;
   logic [OFF_W-1:0] half_main;
   logic signed [DIVY_W-1:0] num_main;
   logic [DIVX_W-1:0] den_main;
@@ -125,21 +126,19 @@ module lao_trk_core
   logic signed [ANG_W+1:0] d_side;
   logic signed [PROD_W-1:0] prod[12];
 
+  logic signed [LSUM_W-1:0] sp_next_q;
   logic signed [FILT_W-1:0] w3_new;
   logic signed [FILT_W-1:0] w2_new;
   logic signed [FILT_W-1:0] v2_new;
   logic signed [CARR_W-1:0] carr_new;
   logic [RATE_W-1:0] rate_new;
   logic signed [CARR_W-1:0] carr_delta;
+  logic [7:0] filt_step;  // one per filter step
+  logic [3:0] disc_step;
 
-  logic [ASUM_W-1:0] a_final;
-  logic [ASUM_W-1:0] d_final;
   logic signed [LSUM_W-1:0] side_mean;
   logic side_full;
-  logic [2:0] log_idx;
-  logic [15:0] log_val[4];
   logic signed [19:0] cn0_x;
-  logic [15:0] cn0;
   logic [16:0] side_mult;
   logic side_fire;
 
@@ -151,15 +150,20 @@ module lao_trk_core
   logic sync_busy;
 
   logic [3:0] rpt_pend;
-  logic [3:0][2:0] rpt_kind;
+  logic [3:0][2:0] rpt_kind;  // sync and side-peak slots
   logic [3:0][31:0] rpt_value;
+  logic [3:0][2:0] report_kind;
+  logic [3:0][31:0] report_value;
   logic [1:0] sym_pend;
   sym_state_t [1:0] sym_out;
+  logic rpt_next_valid;
+  report_t rpt_next;
+  logic sym_next_valid;
+  symbol_t sym_next;
 
   // STEP RESULTS
   logic [3:0] rpt_set;
   logic win_close_now;
-  logic signed [ANG_W:0] abs_phase;
   logic [1:0] sym_pend_next;
   trk_state_t st_loaded;
   trk_state_t st_accum;
@@ -167,34 +171,18 @@ module lao_trk_core
   logic held_next;
   logic [ECNT_W-1:0] n_next;
   logic signed [ANG_W-1:0] phase_diff;
-  logic [MAG_W:0] sum_main;
-  logic [MAG_W:0] sum_side;
-  logic [5:0] shift_main;
-  logic [5:0] shift_side;
-  logic signed [FILT_W+3:0] w3_sum;
-  logic signed [FILT_W+3:0] w2_sum;
-  logic signed [FILT_W+3:0] v2_sum;
-  logic signed [FILT_W+3:0] carr_sum;
-  logic signed [FILT_W+3:0] carr_round;
-  logic signed [FILT_W+3:0] rate_sum;
-  logic signed [FILT_W+3:0] rate_round;
-  logic signed [CARR_W:0] delta_wide;
-  logic signed [PROD_W-17:0] fll_term;
   logic [8:0] win_size;
-  logic [ASUM_W-1:0] a_next;
-  logic [ASUM_W-1:0] d_next;
-  logic [LSUM_W-1:0] pe_next;
-  logic [LSUM_W-1:0] fe_next;
-  logic [LSUM_W-1:0] ce_next;
   logic signed [LSUM_W-1:0] sp_next;
   logic [WCNT_W-1:0] sp_cnt_next;
-  logic [MAG_W-1:0] mag_change;
-  logic lock_now;
-  logic plock_now;
-  logic flock_now;
-  logic clock_now;
-  logic [63:0] log_in;
   logic [PROD_W-1:0] mult_round;
+  trk_state_t st_lock;
+  logic log_done;
+  logic lock_rpt_set;
+  logic [2:0] lock_rpt_kind;
+  logic [31:0] lock_rpt_value;
+  logic cn0_rpt_set;
+  logic [2:0] cn0_rpt_kind;
+  logic [31:0] cn0_rpt_value;
 
   lao_trk_sync u_sync (
     .clk          (clk),
@@ -214,6 +202,33 @@ module lao_trk_core
     .sec_req_code (sec_req_code),
     .sec_rsp_valid(sec_rsp_valid),
     .sec_rsp_data (sec_rsp_data)
+  );
+
+  lao_trk_lock u_lock (
+    .clk           (clk),
+    .window_step   (state == S_FILT8),
+    .log_step      (state == S_LOG),
+    .cn0_step      (state == S_SIDE),
+    .report_step   (state == S_SLEW),
+    .win_close     (win_close_now),
+    .log_done      (log_done),
+    .coef          (coef),
+    .st            (st),
+    .mag_prompt    (mag[0]),
+    .err_phase     (err_phase),
+    .err_freq      (err_freq),
+    .d_main        (d_main),
+    .n_in          (n_in),
+    .code_rate     (head.code_rate),
+    .cn0_prod      (prod[9]),
+    .st_lock       (st_lock),
+    .cn0_x         (cn0_x),
+    .lock_rpt_set  (lock_rpt_set),
+    .lock_rpt_kind (lock_rpt_kind),
+    .lock_rpt_value(lock_rpt_value),
+    .cn0_rpt_set   (cn0_rpt_set),
+    .cn0_rpt_kind  (cn0_rpt_kind),
+    .cn0_rpt_value (cn0_rpt_value)
   );
 
   // DECODE
@@ -290,7 +305,7 @@ module lao_trk_core
   end
 
   assign cfg_chan = head.chan;
-  assign state_re = (state == S_IDLE) && head_valid;
+  assign state_re = state == S_READ;
   assign state_raddr = ADDR_W'(head.chan);
   assign state_waddr = ADDR_W'(head.chan);
   assign state_wdata = st;
@@ -322,14 +337,20 @@ module lao_trk_core
         S_READ:  state <= S_LOAD;
         S_LOAD:  state <= S_ACCUM;
         S_ACCUM: state <= held_next ? S_WRITE : S_CORDIC;
-        S_PREP:  state <= S_NORM;
-        S_NORM:  state <= S_DIV1;
+        S_PREP:  state <= S_SUM;
+        S_SUM:   state <= S_NORM;
+        S_NORM:  state <= S_RATIO;
+        S_RATIO: state <= S_DIV1;
         S_FILT1: state <= S_FILT2;
         S_FILT2: state <= S_FILT3;
-        S_FILT3: state <= S_MUL3;
-        S_FILT4: state <= win_close_now ? S_LOG : S_SYNC;
+        S_FILT3: state <= S_FILT4;
+        S_FILT4: state <= S_FILT5;
+        S_FILT5: state <= S_FILT6;
+        S_FILT6: state <= S_MUL3;
+        S_FILT7: state <= S_FILT8;
+        S_FILT8: state <= win_close_now ? S_LOG : S_SYNC;
         S_LOG: begin
-          if (log_idx == 3'd4) begin
+          if (log_done) begin
             state <= S_MUL4;
           end
         end
@@ -361,7 +382,7 @@ module lao_trk_core
               S_MUL1:   state <= S_DIV2;
               S_DIV2:   state <= S_MUL2;
               S_MUL2:   state <= S_FILT1;
-              S_MUL3:   state <= S_FILT4;
+              S_MUL3:   state <= S_FILT7;
               S_MUL4:   state <= S_SIDE;
               default:  state <= S_SLEW;
             endcase
@@ -392,161 +413,89 @@ module lao_trk_core
     end
   end
 
-  // LOAD, REINITIALISATION AND ACCUMULATION
-  always_comb begin
-    st_loaded = state_rdata;
-    if (head.first) begin
-      st_loaded           = '0;
-      st_loaded.w2        = FILT_W'(head.carr_freq) <<< 8;
-      st_loaded.carr_base = head.carr_freq;
-      st_loaded.rate_base = head.code_rate;
-      st_loaded.last_carr = head.carr_freq;
-      st_loaded.last_rate = head.code_rate;
-      st_loaded.stage     = head.sec_wipe;
-    end
-    if (head.sec_wipe != st_loaded.stage) begin
-      st_loaded.stage      = head.sec_wipe;
-      st_loaded.prev_valid = 1'b0;
-      st_loaded.ext_cnt    = '0;
-      st_loaded.ext_count  = '0;
-      st_loaded.ext_sum    = '0;
-    end
-  end
-
-  always_comb begin
-    logic sym_en;
-    logic [SEC_W-1:0] idx;
-    logic [3:0] tap;
-    st_accum      = st;
-    sym_pend_next = '0;
-    sym_en        = DATA_TAPS_EN && cfg.data_en && head.sec_wipe;
-    for (int j = 0; j < 2; j++) begin
-      idx = (j == 0) ? head.sec_idx[CODE_AI] : head.sec_idx[CODE_BI];
-      tap = (j == 0) ? 4'(TAP_AD_P) : 4'(TAP_BD_P);
-      if (!sym_en) begin
-        st_accum.sym[j].open = 1'b0;
-      end else if (idx == '0) begin
-        sym_pend_next[j]        = st.sym[j].open;
-        st_accum.sym[j].open    = 1'b1;
-        st_accum.sym[j].time_at = head.time_at;
-        st_accum.sym[j].total.i = SUM_W'(head.taps[tap].i);
-        st_accum.sym[j].total.q = SUM_W'(head.taps[tap].q);
-      end else if (st.sym[j].open) begin
-        st_accum.sym[j].total.i = st.sym[j].total.i + SUM_W'(head.taps[tap].i);
-        st_accum.sym[j].total.q = st.sym[j].total.q + SUM_W'(head.taps[tap].q);
-      end
-    end
-
-    held_next = 1'b0;
-    if (pilot) begin
-      for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
-        taps_next[t].i = st.ext_sum[t].i + SUM_W'(head.taps[PILOT_TAP[t]].i);
-        taps_next[t].q = st.ext_sum[t].q + SUM_W'(head.taps[PILOT_TAP[t]].q);
-      end
-      n_next = st.ext_count + ECNT_W'(head.count);
-      if (9'(st.ext_cnt) + 9'd1 < 9'(cfg.n_ext)) begin
-        held_next          = 1'b1;
-        st_accum.ext_cnt   = st.ext_cnt + 1'b1;
-        st_accum.ext_count = n_next;
-        st_accum.ext_sum   = taps_next;
-      end else begin
-        st_accum.ext_cnt   = '0;
-        st_accum.ext_count = '0;
-        st_accum.ext_sum   = '0;
-      end
-    end else begin
-      for (int t = 0; t < NUM_PILOT_TAPS; t++) begin
-        taps_next[t].i = SUM_W'(head.taps[PILOT_TAP[t]].i);
-        taps_next[t].q = SUM_W'(head.taps[PILOT_TAP[t]].q);
-      end
-      n_next = ECNT_W'(head.count);
-    end
-  end
-
   // DISCRIMINATOR INPUTS
+  lao_trk_disc u_disc (
+    .clk      (clk),
+    .step     (disc_step),
+    .mag      (mag),
+    .pilot    (pilot),
+    .joint    (joint),
+    .mode_b   (mode_b),
+    .off_fb   (cfg.off_fb),
+    .off_sb   (cfg.off_sb),
+    .half_main(half_main),
+    .num_main (num_main),
+    .den_main (den_main),
+    .num_side (num_side),
+    .den_side (den_side)
+  );
+
+  assign disc_step = {state == S_RATIO, state == S_NORM, state == S_SUM, state == S_PREP};
+
+  // LOOP FILTERS
+  lao_trk_filt u_filt (
+    .clk       (clk),
+    .step      (filt_step),
+    .st        (st),
+    .prod      (prod),
+    .w3_new    (w3_new),
+    .w2_new    (w2_new),
+    .v2_new    (v2_new),
+    .carr_new  (carr_new),
+    .carr_delta(carr_delta),
+    .rate_new  (rate_new)
+  );
+
+  always_comb begin
+    filt_step = '0;
+    case (state)
+      S_FILT1: filt_step[0] = 1'b1;
+      S_FILT2: filt_step[1] = 1'b1;
+      S_FILT3: filt_step[2] = 1'b1;
+      S_FILT4: filt_step[3] = 1'b1;
+      S_FILT5: filt_step[4] = 1'b1;
+      S_FILT6: filt_step[5] = 1'b1;
+      S_FILT7: filt_step[6] = 1'b1;
+      S_FILT8: filt_step[7] = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // LOAD AND ACCUMULATION
+  lao_trk_load #(
+    .DATA_TAPS_EN(DATA_TAPS_EN)
+  ) u_load (
+    .head         (head),
+    .state_rdata  (state_rdata),
+    .st           (st),
+    .data_en      (cfg.data_en),
+    .n_ext        (cfg.n_ext),
+    .pilot        (pilot),
+    .st_loaded    (st_loaded),
+    .st_accum     (st_accum),
+    .taps_next    (taps_next),
+    .n_next       (n_next),
+    .held_next    (held_next),
+    .sym_pend_next(sym_pend_next)
+  );
+
   always_comb begin
     phase_diff = phi - st.phi_prev;
-    if (pilot && joint) begin
-      early_main = (MAG_W + 1)'(mag[1]);
-      late_main  = (MAG_W + 1)'(mag[2]);
-      half_main  = cfg.off_fb;
-    end else if (mode_b) begin
-      early_main = (MAG_W + 1)'(mag[4]);
-      late_main  = (MAG_W + 1)'(mag[6]);
-      half_main  = cfg.off_sb;
-    end else if (joint) begin
-      early_main = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
-      late_main  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
-      half_main  = cfg.off_sb;
-    end else begin
-      early_main = (MAG_W + 1)'(mag[3]);
-      late_main  = (MAG_W + 1)'(mag[5]);
-      half_main  = cfg.off_sb;
-    end
-    early_side = (MAG_W + 1)'(mag[3]) + (MAG_W + 1)'(mag[4]);
-    late_side  = (MAG_W + 1)'(mag[5]) + (MAG_W + 1)'(mag[6]);
-    sum_main   = early_main + late_main;
-    sum_side   = early_side + late_side;
-    shift_main = (bitlen(sum_main) > 6'd24) ? bitlen(sum_main) - 6'd24 : 6'd0;
-    shift_side = (bitlen(sum_side) > 6'd24) ? bitlen(sum_side) - 6'd24 : 6'd0;
   end
 
-  // FILTER AND WINDOW ARITHMETIC
+  // WINDOW ARITHMETIC
   always_comb begin
-    // The FLL term is selected with an if because a ?: with an unsigned zero would turn the shift
-    // of the signed product into a logical one.
-    if (st.flock) begin
-      fll_term = '0;
-    end else begin
-      fll_term = (PROD_W - 16)'(prod[5] >>> 16);
-    end
-    w3_sum = (FILT_W + 4)'(st.w3) + (FILT_W + 4)'(prod[2] >>> 16);
-    w2_sum = (FILT_W + 4)'(st.w2) + (FILT_W + 4)'(w3_new >>> 16) +
-             (FILT_W + 4)'(prod[3] >>> 24) + (FILT_W + 4)'(fll_term);
-    v2_sum = (FILT_W + 4)'(st.v2) + (FILT_W + 4)'(prod[6] >>> 24);
-    carr_sum = (FILT_W + 4)'(sat40((FILT_W + 4)'(w2_new) + (FILT_W + 4)'(prod[4] >>> 16))) +
-        44'sd128;
-    carr_round = carr_sum >>> 8;
-    delta_wide = (CARR_W + 1)'(carr_new) - (CARR_W + 1)'(st.carr_base);
-    if (delta_wide > 33'sh0_7FFF_FFFF) begin
-      carr_delta = 32'sh7FFF_FFFF;
-    end else if (delta_wide < -33'sh0_8000_0000) begin
-      carr_delta = 32'sh8000_0000;
-    end else begin
-      carr_delta = CARR_W'(delta_wide);
-    end
     d_main = (ANG_W + 2)'(prod[0] >>> 8);
     d_side = (ANG_W + 2)'(prod[1] >>> 8);
-    rate_sum   = ((FILT_W + 4)'({1'b0, st.rate_base}) <<< 8) + (FILT_W + 4)'(prod[8] >>> 14) +
-                 (FILT_W + 4)'(v2_new) + (FILT_W + 4)'(prod[7] >>> 16) + 44'sd128;
-    rate_round = rate_sum >>> 8;
 
     win_size = 9'd1 << coef.wl;
-    mag_change = (mag[0] >= st.mag_prev) ? mag[0] - st.mag_prev : st.mag_prev - mag[0];
-    a_next = st.a_sum + ASUM_W'(mag[0]);
-    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change) : '0);
-    abs_phase = (err_phase < 0) ? -(ANG_W + 1)'(err_phase) : (ANG_W + 1)'(err_phase);
-    pe_next = st.pe_sum + LSUM_W'(abs_phase);
-    fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
-    ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
     sp_next = st.sp_sum;
     sp_cnt_next = st.sp_cnt;
     if (pilot && joint) begin
       sp_next     = st.sp_sum + LSUM_W'(d_side) - LSUM_W'(d_main);
       sp_cnt_next = st.sp_cnt + 1'b1;
     end
-    plock_now = (pe_next >> coef.wl) <= LSUM_W'(coef.pth);
-    flock_now = (fe_next >> coef.wl) <= LSUM_W'(coef.fth);
-    clock_now = (ce_next >> coef.wl) <= LSUM_W'(coef.cth);
-    lock_now = plock_now && clock_now;
     win_close_now = (st.win_cnt + 1'b1) == WCNT_W'(win_size);
-
-    case (log_idx)
-      3'd0:    log_in = 64'(a_final);
-      3'd1:    log_in = 64'(d_final);
-      3'd2:    log_in = 64'(n_in);
-      default: log_in = 64'(head.code_rate);
-    endcase
     mult_round = (PROD_W'(prod[10]) + (PROD_W'(1) << 26)) >> 27;
   end
 
@@ -584,113 +533,36 @@ module lao_trk_core
         end
       end
 
-      S_NORM: begin
-        if (sum_main == '0) begin
-          num_main <= '0;
-          den_main <= DIVX_W'(1);
-        end else begin
-          num_main <= (DIVY_W'(early_main >> shift_main) - DIVY_W'(late_main >> shift_main)) <<< 16;
-          den_main <= DIVX_W'((early_main >> shift_main) + (late_main >> shift_main));
-        end
-        if (sum_side == '0) begin
-          num_side <= '0;
-          den_side <= DIVX_W'(1);
-        end else begin
-          num_side <= (DIVY_W'(early_side >> shift_side) - DIVY_W'(late_side >> shift_side)) <<< 16;
-          den_side <= DIVX_W'((early_side >> shift_side) + (late_side >> shift_side));
-        end
-      end
+      S_FILT1: sp_next_q <= sp_next;
 
-      S_FILT1: w3_new <= sat40(w3_sum);
-
-      S_FILT2: begin
-        w2_new <= sat40(w2_sum);
-        v2_new <= sat40(v2_sum);
-      end
-
-      S_FILT3: begin
-        if (carr_round > 44'sh0_7FFF_FFFF) begin
-          carr_new <= 32'sh7FFF_FFFF;
-        end else if (carr_round < -44'sh0_8000_0000) begin
-          carr_new <= -32'sh8000_0000;
-        end else begin
-          carr_new <= CARR_W'(carr_round);
-        end
-      end
-
-      S_FILT4: begin
-        if (rate_round < 0) begin
-          rate_new <= '0;
-        end else if (rate_round > 44'sh0_FFFF_FFFF) begin
-          rate_new <= '1;
-        end else begin
-          rate_new <= RATE_W'(rate_round);
-        end
+      S_FILT8: begin
+        st            <= st_lock;
         st.w3         <= w3_new;
         st.w2         <= w2_new;
         st.v2         <= v2_new;
         st.last_carr  <= carr_new;
         st.phi_prev   <= phi;
-        st.mag_prev   <= mag[0];
         st.prev_valid <= 1'b1;
-        a_final       <= a_next;
-        d_final       <= d_next;
-        side_mean     <= sp_next >>> coef.wl;
+        side_mean     <= sp_next_q >>> coef.wl;
         side_full     <= sp_cnt_next == WCNT_W'(win_size);
-        log_idx       <= '0;
-        if ((st.win_cnt + 1'b1) == WCNT_W'(win_size)) begin
+        if (win_close_now) begin
           st.win_cnt <= '0;
-          st.sp_cnt <= '0;
-          st.a_sum <= '0;
-          st.d_sum <= '0;
-          st.pe_sum <= '0;
-          st.fe_sum <= '0;
-          st.ce_sum <= '0;
-          st.sp_sum <= '0;
-          st.plock <= plock_now;
-          st.flock <= flock_now;
-          st.clock <= clock_now;
-          st.locked <= lock_now;
-          rpt_kind[R_LOCK] <= lock_now ? RPT_LOCK : RPT_LOSS;
-          rpt_value[R_LOCK] <= {29'd0, clock_now, flock_now, plock_now};
+          st.sp_cnt  <= '0;
+          st.sp_sum  <= '0;
         end else begin
           st.win_cnt <= st.win_cnt + 1'b1;
           st.sp_cnt  <= sp_cnt_next;
-          st.a_sum   <= a_next;
-          st.d_sum   <= d_next;
-          st.pe_sum  <= pe_next;
-          st.fe_sum  <= fe_next;
-          st.ce_sum  <= ce_next;
-          st.sp_sum  <= sp_next;
-        end
-      end
-
-      S_LOG: begin
-        log_idx <= log_idx + 1'b1;
-        if (log_idx < 3'd4) begin
-          log_val[log_idx[1:0]] <= log2_q88(log_in);
-        end else begin
-          cn0_x <= 20'sd2 * (20'(log_val[0]) - 20'(log_val[1])) + 20'(CN0_CONST) -
-                   20'(log_val[2]) - 20'(log_val[3]) + 20'sd8192;
+          st.sp_sum  <= sp_next_q;
         end
       end
 
       S_SIDE: begin
-        if (prod[9] < 0) begin
-          cn0 <= '0;
-        end else if ((prod[9] >>> 14) > PROD_W'(16'hFFFF)) begin
-          cn0 <= 16'hFFFF;
-        end else begin
-          cn0 <= 16'(prod[9] >>> 14);
-        end
         side_mult <= (mult_round == '0) ? 17'd1 : 17'(mult_round);
         side_fire <= side_full &&
                      (((side_mean < 0) ? -side_mean : side_mean) >= LSUM_W'(coef.spth));
       end
 
       S_SLEW: begin
-        rpt_kind[R_CN0]  <= RPT_CN0;
-        rpt_value[R_CN0] <= {16'd0, cn0};
         if (side_fire) begin
           upd.half_cycle <= side_mult[0];
           upd.slew          <= (prod[11] > (PROD_W'(1) << 24)) ?
@@ -722,37 +594,62 @@ module lao_trk_core
 
   // REPORT SLOTS
   always_comb begin
+    report_kind          = rpt_kind;
+    report_value         = rpt_value;
+    report_kind[R_LOCK]  = lock_rpt_kind;
+    report_value[R_LOCK] = lock_rpt_value;
+    report_kind[R_CN0]   = cn0_rpt_kind;
+    report_value[R_CN0]  = cn0_rpt_value;
+  end
+
+  always_comb begin
+
     rpt_set         = '0;
-    rpt_set[R_LOCK] = (state == S_FILT4) && win_close_now && (lock_now != st.locked);
-    rpt_set[R_CN0]  = state == S_SLEW;
+    rpt_set[R_LOCK] = lock_rpt_set;
+    rpt_set[R_CN0]  = cn0_rpt_set;
     rpt_set[R_SIDE] = (state == S_SLEW) && side_fire;
     rpt_set[R_SYNC] = (state == S_SYNC) && sync_busy && sync_done && sync_found;
   end
 
   // OUTPUTS
   always_comb begin
-    rpt_valid = 1'b0;
-    rpt       = '0;
+    rpt_next_valid = 1'b0;
+    rpt_next       = '0;
     if (state == S_REPORT) begin
       for (int r = 3; r >= 0; r--) begin
         if (rpt_pend[r]) begin
-          rpt_valid = 1'b1;
-          rpt.kind  = rpt_kind[r];
-          rpt.value = rpt_value[r];
+          rpt_next_valid = 1'b1;
+          rpt_next.kind  = report_kind[r];
+          rpt_next.value = report_value[r];
         end
       end
     end
-    rpt.chan    = head.chan;
-    rpt.gen     = head.gen;
-    rpt.time_at = head.time_at;
+    rpt_next.chan    = head.chan;
+    rpt_next.gen     = head.gen;
+    rpt_next.time_at = head.time_at;
 
-    sym_valid   = (state == S_REPORT) && (sym_pend != '0);
-    sym.chan    = head.chan;
-    sym.gen     = head.gen;
-    sym.code    = !sym_pend[0];
-    sym.time_at = sym_pend[0] ? sym_out[0].time_at : sym_out[1].time_at;
-    sym.sum_i   = sym_pend[0] ? sym_out[0].total.i : sym_out[1].total.i;
-    sym.sum_q   = sym_pend[0] ? sym_out[0].total.q : sym_out[1].total.q;
+    sym_next_valid   = (state == S_REPORT) && (sym_pend != '0);
+    sym_next.chan    = head.chan;
+    sym_next.gen     = head.gen;
+    sym_next.code    = !sym_pend[0];
+    sym_next.time_at = sym_pend[0] ? sym_out[0].time_at : sym_out[1].time_at;
+    sym_next.sum_i   = sym_pend[0] ? sym_out[0].total.i : sym_out[1].total.i;
+    sym_next.sum_q   = sym_pend[0] ? sym_out[0].total.q : sym_out[1].total.q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rpt_valid <= 1'b0;
+      sym_valid <= 1'b0;
+    end else begin
+      rpt_valid <= rpt_next_valid;
+      sym_valid <= sym_next_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rpt <= rpt_next;
+    sym <= sym_next;
   end
 
 endmodule
