@@ -49,21 +49,26 @@ module lao_ctl_chk
 );
 
   // RESET
+  handshakes_low_in_reset:
   assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !tvalid)
   else $error("ready or tvalid high during reset");
 
   // AXI4-LITE HANDSHAKES
+  awvalid_held_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid)
   else $error("write address withdrawn before it was taken");
 
+  arvalid_held_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid)
   else $error("read address withdrawn before it was taken");
 
+  bresp_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
       bresp
   ))
   else $error("write response changed before it was taken");
 
+  rdata_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
@@ -71,8 +76,10 @@ module lao_ctl_chk
   ))
   else $error("read data changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) awready |-> awvalid && wready)
-  else $error("address and data not taken together");
+  // no new write is opened while its response is pending
+  no_write_taken_during_response:
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !awready && !wready)
+  else $error("write taken while a response was pending");
 
   // AXI4-STREAM
   logic [7:0] word_count;
@@ -88,6 +95,7 @@ module lao_ctl_chk
     end
   end
 
+  tdata_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
@@ -95,11 +103,13 @@ module lao_ctl_chk
   ))
   else $error("stream word changed before it was taken");
 
+  record_header_valid:
   assert property (@(posedge clk) disable iff (!rst_n)
                    tvalid && word_count == '0 |-> tdata[55:48] != '0 &&
                                                  tlast == (tdata[55:48] == 8'd1))
   else $error("bad record header");
 
+  tlast_on_record_end:
   assert property (@(posedge clk) disable iff (!rst_n)
                    tvalid && word_count != '0 |-> tlast == (word_count + 1'b1 == record_len))
   else $error("tlast not on the last word of the record");
@@ -125,9 +135,11 @@ module lao_ctl_chk
     end
   end
 
+  nco_answer_within_bound:
   assert property (@(posedge clk) disable iff (!rst_n) rsp_pending |-> rsp_wait < 5'(NCO_RSP_BOUND))
   else $error("NCO answer later than its bound");
 
+  nco_request_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid &&
                                                        $stable(
       req
@@ -148,18 +160,22 @@ module lao_ctl_chk
       else outstanding <= outstanding + 2'(pop_here) - 2'(cpl_hit[c]);
     end
 
+    completion_has_command:
     assert property (@(posedge clk) disable iff (!rst_n)
                      cpl_hit[c] |-> outstanding != '0 || pop_here)
     else $error("channel %0d: completion with no command", c);
 
+    one_command_in_flight:
     assert property (@(posedge clk) disable iff (!rst_n)
                      outstanding + 2'(pop_here) - 2'(cpl_hit[c]) <= 2'd1)
     else $error("channel %0d: a second command evaluated before the first completed", c);
 
+    queue_at_most_four:
     assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= 3'd4)
     else $error("channel %0d: queue over four", c);
 
     // a completion never overwrites one that has not left as a status record
+    status_not_overwritten:
     assert property (@(posedge clk) disable iff (!rst_n)
                      cpl_hit[c] |-> !cpl_valid[c] || cpl_take[c])
     else $error("channel %0d: status lost", c);
@@ -180,12 +196,14 @@ module lao_ctl_chk
       boundary_time_q <= boundary_time;
     end
 
+    retune_done_on_commit:
     assert property (@(posedge clk) disable iff (!rst_n)
                      hit_q && cpl[c].op == OP_RETUNE && cpl[c].code == CPL_DONE |->
                      boundary_q && cpl[c].time_at == boundary_time_q)
     else $error("channel %0d: retune done away from its commit", c);
   end
 
+  status_record_fits:
   assert property (@(posedge clk) disable iff (!rst_n) status_pick |-> status_fits)
   else $error("status record written without room");
 

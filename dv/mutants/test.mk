@@ -31,26 +31,7 @@ test-ctl-mut:
 	$(call mutant_run,ctl-mut,$(CTL_SOURCES),tb,lao_ctl,^PASS)
 
 # DIRECTED TESTS FOR SURVIVORS
-TESTS += ctl-extra acq-extra
-
-CTL_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
-                     $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
-                     $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl_extra.sv
-
-.PHONY: test-ctl-extra test-ctl-extra-mut
-test-ctl-extra:
-	rm -rf $(BUILD)/ctl-extra
-	$(call sim_sv_rand,$(BUILD)/ctl-extra,$(CTL_EXTRA_SOURCES),tb_ctl_extra,1,lao_ctl)
-	$(call sim_sv_rand,$(BUILD)/ctl-extra,$(CTL_EXTRA_SOURCES),tb_ctl_extra,2,lao_ctl)
-	$(call vl_cpp_build,$(BUILD)/ctl-extra/vl,tb_ctl_extra,--main --timing $(CTL_EXTRA_SOURCES))
-	cd $(BUILD)/ctl-extra/vl && timeout $(SIM_TIMEOUT) ./Vtb_ctl_extra +seed=3 +verilator+seed+3 \
-	  +verilator+rand+reset+2 2>&1 | tee run.log
-	grep -q '^PASS' $(BUILD)/ctl-extra/sim_1.log
-	grep -q '^PASS' $(BUILD)/ctl-extra/sim_2.log
-	grep -q '^PASS' $(BUILD)/ctl-extra/vl/run.log
-
-test-ctl-extra-mut:
-	$(call mutant_run,ctl-extra-mut,$(CTL_EXTRA_SOURCES),tb_ctl_extra,lao_ctl,^PASS)
+TESTS += acq-extra
 
 ACQ_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
                      $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \

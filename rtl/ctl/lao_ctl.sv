@@ -28,6 +28,18 @@ module lao_ctl
   localparam int unsigned FIFO_DEPTH = 512;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
 
+  // RESET
+  // The port itself only gates the handshake outputs, so they fall with it.
+  logic rst_n_q;
+
+  lao_reset #(
+      .STAGES(2)
+  ) u_reset (
+      .clk     (clk),
+      .rst_n_in(rst_n),
+      .rst_n   (rst_n_q)
+  );
+
   // REGISTER FILE
   logic       [NUM_CH-1:0][RW_WORDS-1:0][31:0] page;
   logic                                        push_valid;
@@ -43,7 +55,6 @@ module lao_ctl
   logic       [       4:0]                     drop_clear;
   logic       [       4:0]                     acq_queued;
   logic       [      31:0]                     acq_count;
-  logic                                        irq_q;
 
   lao_ctl_regs #(
       .NUM_ENGINES (NUM_ENGINES),
@@ -52,7 +63,8 @@ module lao_ctl
       .VEVL_TAPS_EN(VEVL_TAPS_EN)
   ) u_regs (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_n_q),
+      .port_rst_n     (rst_n),
       .axil           (axil),
       .page           (page),
       .push_valid     (push_valid),
@@ -74,10 +86,8 @@ module lao_ctl
       .meas_done      (nco.meas_done),
       .late_update    (nco.late_update),
       .intake_csr     (intake_csr),
-      .irq            (irq_q)
+      .irq            (irq)
   );
-
-  assign irq = rst_n && irq_q;
 
   shadow_t [NUM_CH-1:0]      shadow;
   logic    [NUM_CH-1:0][3:0] rec_en;
@@ -100,7 +110,7 @@ module lao_ctl
       .NUM_CH(NUM_CH)
   ) u_cmdq (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (rst_n_q),
       .push_valid(push_valid),
       .push_chan (push_chan),
       .push_entry(push_entry),
@@ -179,7 +189,7 @@ module lao_ctl
       .ACQ_EN(ACQ_EN)
   ) u_eval (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_n_q),
       .shadow          (shadow),
       .event_en        (event_en),
       .queue_count     (queue_count),
@@ -247,7 +257,7 @@ module lao_ctl
       .NUM_CH(NUM_CH)
   ) u_loop (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_q),
       .stage_valid(loop_stage_valid),
       .stage_chan (loop_stage_chan),
       .stage_data (loop_stage_data),
@@ -268,7 +278,8 @@ module lao_ctl
       .FIFO_DEPTH  (FIFO_DEPTH)
   ) u_rec (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_n_q),
+      .port_rst_n  (rst_n),
       .rec_en      (rec_en),
       .view        (view),
       .dump_in     (dump_in),
@@ -301,7 +312,8 @@ module lao_ctl
       .DEPTH(FIFO_DEPTH)
   ) u_ofifo (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (rst_n_q),
+      .port_rst_n (rst_n),
       .write_valid(write_valid),
       .write_data (write_data),
       .write_last (write_last),

@@ -5,6 +5,7 @@ module lao_ctl_ofifo #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,  // gates tvalid only
 
     input  logic               write_valid,
     input  logic [       63:0] write_data,
@@ -16,23 +17,30 @@ module lao_ctl_ofifo #(
 
   localparam int unsigned ADDR_W = $clog2(DEPTH);
 
-  logic [ ADDR_W-1:0]       write_ptr;
-  logic [ ADDR_W-1:0]       read_ptr;
-  logic [COUNT_W-1:0]       stored;
-  logic                     read_issue;
-  logic                     read_pending;
-  logic [       64:0]       read_data;
+  logic [ ADDR_W-1:0] write_ptr;
+  logic [ ADDR_W-1:0] read_ptr;
+  logic [COUNT_W-1:0] stored;
+  logic               read_issue;
+  logic               read_pending;
+  logic [       64:0] read_data;
 
-  // SKID BUFFER
-  // Two words after the RAM cover its read latency, so the stream can take a word every cycle.
-  logic [        1:0][64:0] buffer;
-  logic                     buffer_write;
-  logic                     buffer_read;
-  logic [        1:0]       buffer_count;
-  logic                     pop;
+  // OUTPUT STAGE
+  // The output register and one skid word cover the RAM read latency, so the stream can take a
+  // word every cycle while every stream output comes from a flop.
+  logic               out_valid;
+  logic [       64:0] out_word;
+  logic               skid_valid;
+  logic [       64:0] skid_word;
+  logic [        1:0] held;
+  logic               pop;
+
+  assign axis.tvalid = port_rst_n && out_valid;
+  assign axis.tdata  = out_word[63:0];
+  assign axis.tlast  = out_word[64];
 
   assign pop        = axis.tvalid && axis.tready;
-  assign read_issue = stored != '0 && (buffer_count + 2'(read_pending) - 2'(pop)) < 2'd2;
+  assign held       = 2'(out_valid) + 2'(skid_valid);
+  assign read_issue = stored != '0 && (held + 2'(read_pending) - 2'(pop)) < 2'd2;
   assign free       = COUNT_W'(DEPTH) - stored;
 
   always_ff @(posedge clk) begin
@@ -41,22 +49,31 @@ module lao_ctl_ofifo #(
       read_ptr     <= '0;
       stored       <= '0;
       read_pending <= 1'b0;
-      buffer_write <= 1'b0;
-      buffer_read  <= 1'b0;
-      buffer_count <= '0;
+      out_valid    <= 1'b0;
+      skid_valid   <= 1'b0;
     end else begin
       if (write_valid) write_ptr <= write_ptr + 1'b1;
       if (read_issue) read_ptr <= read_ptr + 1'b1;
       stored       <= stored + COUNT_W'(write_valid) - COUNT_W'(read_issue);
       read_pending <= read_issue;
-      if (read_pending) buffer_write <= !buffer_write;
-      if (pop) buffer_read <= !buffer_read;
-      buffer_count <= buffer_count + 2'(read_pending) - 2'(pop);
+      if (pop) begin
+        out_valid  <= skid_valid || read_pending;
+        skid_valid <= skid_valid && read_pending;
+      end else if (read_pending) begin
+        out_valid  <= 1'b1;
+        skid_valid <= out_valid;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_pending) buffer[buffer_write] <= read_data;
+    if (pop) begin
+      out_word <= skid_valid ? skid_word : read_data;
+      if (read_pending) skid_word <= read_data;
+    end else if (read_pending) begin
+      if (out_valid) skid_word <= read_data;
+      else out_word <= read_data;
+    end
   end
 
   lao_ram_1r1w #(
@@ -71,9 +88,5 @@ module lao_ctl_ofifo #(
       .waddr(write_ptr),
       .wdata({write_last, write_data})
   );
-
-  assign axis.tvalid = rst_n && buffer_count != '0;
-  assign axis.tdata  = buffer[buffer_read][63:0];
-  assign axis.tlast  = buffer[buffer_read][64];
 
 endmodule

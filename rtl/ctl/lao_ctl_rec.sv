@@ -11,6 +11,7 @@ module lao_ctl_rec
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,  // gates the dump ready only
 
     input logic       [NUM_CH-1:0][3:0] rec_en,
     input chan_view_t [NUM_CH-1:0]      view,
@@ -91,10 +92,15 @@ module lao_ctl_rec
 
   // SOURCE BUFFERS
   logic  dump_held;
+  logic  dump_open;
+  logic  dump_keep;
+  logic  dump_taken;
   dump_t dump_q;
 
-  assign dump_in.ready = rst_n && !dump_held;
+  assign dump_in.ready = port_rst_n && dump_open;
   assign dump_fire     = dump_in.valid && dump_in.ready;
+  assign dump_keep     = dump_fire && dump_in.dump.chan < CHAN_W'(NUM_CH) &&
+                         rec_en[dump_in.dump.chan][0];
 
   logic             event_out_valid;
   logic             event_out_ready;
@@ -224,6 +230,7 @@ module lao_ctl_rec
   logic fits;
 
   assign fits             = free >= COUNT_W'(source_len);
+  assign dump_taken       = source == SRC_DUMP;
   assign cpl_take         = (source == SRC_STATUS) ? (NUM_CH'(1) << status_chan) : '0;
   assign event_out_ready  = source == SRC_EVENT;
   assign symbol_out_ready = source == SRC_SYMBOL;
@@ -323,13 +330,13 @@ module lao_ctl_rec
       meas_rd_chan <= '0;
       status_ptr   <= '0;
       dump_held    <= 1'b0;
+      dump_open    <= 1'b0;
       drop_hit     <= '0;
     end else begin
-      drop_hit <= '0;
+      drop_hit  <= '0;
+      dump_open <= !dump_keep && (!dump_held || dump_taken);
 
-      if (dump_fire && dump_in.dump.chan < CHAN_W'(NUM_CH) && rec_en[dump_in.dump.chan][0]) begin
-        dump_held <= 1'b1;
-      end
+      if (dump_keep) dump_held <= 1'b1;
 
       if (meas_done) begin
         meas_pending <= 1'b1;

@@ -11,6 +11,7 @@ module lao_ctl_regs
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_rst_n,  // gates the handshake outputs only
 
     lao_axil_if.slave axil,
 
@@ -102,7 +103,26 @@ module lao_ctl_regs
   endfunction
 
   // WRITE CHANNEL
+  // Address and data are taken independently, so the readies are flops. The write starts in the
+  // cycle in which the later of the two is taken.
+  logic                 aw_open;
+  logic                 w_open;
+  logic                 aw_held;
+  logic                 w_held;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic                 b_fire;
+  logic                 bvalid_q;
+  logic    [ADDR_W-1:2] aw_addr_q;
+  logic    [      31:0] w_data_q;
+  logic    [       3:0] w_strb_q;
+  logic    [ADDR_W-1:2] accept_addr;
+  logic    [      31:0] accept_data;
+  logic    [       3:0] accept_strb;
   logic                 write_busy;
+  logic                 write_busy_next;
+  logic                 aw_held_next;
+  logic                 w_held_next;
   logic                 write_accept;
   logic                 write_s1;
   logic    [ADDR_W-1:2] write_addr;
@@ -115,39 +135,55 @@ module lao_ctl_regs
   logic    [      31:0] write_bytes;
   logic                 write_err;
 
-  assign axil.awready = rst_n && !write_busy && axil.awvalid && axil.wvalid;
-  assign axil.wready  = axil.awready;
-  assign write_accept = axil.awready;
+  assign axil.awready = port_rst_n && aw_open;
+  assign axil.wready  = port_rst_n && w_open;
+  assign axil.bvalid  = port_rst_n && bvalid_q;
+
+  assign aw_fire      = axil.awvalid && axil.awready;
+  assign w_fire       = axil.wvalid && axil.wready;
+  assign b_fire       = axil.bvalid && axil.bready;
+  assign write_accept = (aw_held || aw_fire) && (w_held || w_fire);
+  assign accept_addr  = aw_held ? aw_addr_q : axil.awaddr[ADDR_W-1:2];
+  assign accept_data  = w_held ? w_data_q : axil.wdata;
+  assign accept_strb  = w_held ? w_strb_q : axil.wstrb;
+
+  assign write_busy_next = write_accept || (write_busy && !b_fire);
+  assign aw_held_next    = !write_accept && (aw_held || aw_fire);
+  assign w_held_next     = !write_accept && (w_held || w_fire);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      aw_open    <= 1'b0;
+      w_open     <= 1'b0;
+      aw_held    <= 1'b0;
+      w_held     <= 1'b0;
       write_busy <= 1'b0;
-      write_s1 <= 1'b0;
-      write_s2 <= 1'b0;
-      axil.bvalid <= 1'b0;
-      axil.bresp <= RESP_OK;
+      write_s1   <= 1'b0;
+      write_s2   <= 1'b0;
+      bvalid_q   <= 1'b0;
     end else begin
-      write_s1 <= write_accept;
-      write_s2 <= write_s1;
-      if (write_accept) begin
-        write_busy <= 1'b1;
-      end
-      if (write_s2) begin
-        axil.bvalid <= 1'b1;
-        axil.bresp  <= write_err ? RESP_SLV : RESP_OK;
-      end
-      if (axil.bvalid && axil.bready) begin
-        axil.bvalid <= 1'b0;
-        write_busy  <= 1'b0;
-      end
+      aw_held    <= aw_held_next;
+      w_held     <= w_held_next;
+      write_busy <= write_busy_next;
+      aw_open    <= !write_busy_next && !aw_held_next;
+      w_open     <= !write_busy_next && !w_held_next;
+      write_s1   <= write_accept;
+      write_s2   <= write_s1;
+      if (write_s2) bvalid_q <= 1'b1;
+      else if (b_fire) bvalid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (aw_fire) aw_addr_q <= axil.awaddr[ADDR_W-1:2];
+    if (w_fire) begin
+      w_data_q <= axil.wdata;
+      w_strb_q <= axil.wstrb;
+    end
     if (write_accept) begin
-      write_addr <= axil.awaddr[ADDR_W-1:2];
-      write_data <= axil.wdata;
-      write_strb <= axil.wstrb;
+      write_addr <= accept_addr;
+      write_data <= accept_data;
+      write_strb <= accept_strb;
     end
     if (write_s1) begin
       write_dec   <= decode(write_addr);
@@ -155,6 +191,7 @@ module lao_ctl_regs
       write_bytes <= byte_mask(write_strb);
       write_bits  <= write_data & byte_mask(write_strb);
     end
+    if (write_s2) axil.bresp <= write_err ? RESP_SLV : RESP_OK;
   end
 
   // Write effects land at the end of the second cycle after acceptance, in the same edge in which
@@ -212,15 +249,15 @@ module lao_ctl_regs
   // CTRL is decoded at acceptance so that the pulse reaches the intake one cycle after the write.
   logic ctrl_write;
 
-  assign ctrl_write = write_accept && axil.awaddr[13:2] == 12'h002 && axil.wstrb[0];
+  assign ctrl_write = write_accept && accept_addr == 12'h002 && accept_strb[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       intake_csr.soft_strobe <= 1'b0;
       intake_csr.time_load   <= 1'b0;
     end else begin
-      intake_csr.soft_strobe <= ctrl_write && axil.wdata[0];
-      intake_csr.time_load   <= ctrl_write && axil.wdata[1];
+      intake_csr.soft_strobe <= ctrl_write && accept_data[0];
+      intake_csr.time_load   <= ctrl_write && accept_data[1];
     end
   end
 
@@ -320,7 +357,12 @@ module lao_ctl_regs
   end
 
   // READ CHANNEL
+  logic                       ar_open;
+  logic                       ar_fire;
+  logic                       r_fire;
+  logic                       rvalid_q;
   logic                       read_busy;
+  logic                       read_busy_next;
   logic                       read_s1;
   logic    [ADDR_W-1:2]       read_addr;
   logic                       read_s2;
@@ -333,43 +375,43 @@ module lao_ctl_regs
   logic                       read_is_chan;
   logic    [NUM_CH-1:0][31:0] read_word;
 
-  assign axil.arready = rst_n && !read_busy;
+  assign axil.arready = port_rst_n && ar_open;
+  assign axil.rvalid  = port_rst_n && rvalid_q;
+
+  assign ar_fire        = axil.arvalid && axil.arready;
+  assign r_fire         = axil.rvalid && axil.rready;
+  assign read_busy_next = ar_fire || (read_busy && !r_fire);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_busy   <= 1'b0;
-      read_s1     <= 1'b0;
-      read_s2     <= 1'b0;
-      read_s3     <= 1'b0;
-      axil.rvalid <= 1'b0;
-      axil.rresp  <= RESP_OK;
-      axil.rdata  <= '0;
+      ar_open   <= 1'b0;
+      read_busy <= 1'b0;
+      read_s1   <= 1'b0;
+      read_s2   <= 1'b0;
+      read_s3   <= 1'b0;
+      rvalid_q  <= 1'b0;
     end else begin
-      read_s1 <= axil.arvalid && axil.arready;
-      read_s2 <= read_s1;
-      read_s3 <= read_s2;
-      if (axil.arvalid && axil.arready) begin
-        read_busy <= 1'b1;
-      end
-      if (read_s3) begin
-        axil.rvalid <= 1'b1;
-        axil.rresp  <= read_err ? RESP_SLV : RESP_OK;
-        axil.rdata  <= read_err ? 32'h0 : (read_is_chan ? read_word[read_chan] : read_global);
-      end
-      if (axil.rvalid && axil.rready) begin
-        axil.rvalid <= 1'b0;
-        read_busy   <= 1'b0;
-      end
+      read_busy <= read_busy_next;
+      ar_open   <= !read_busy_next;
+      read_s1   <= ar_fire;
+      read_s2   <= read_s1;
+      read_s3   <= read_s2;
+      if (read_s3) rvalid_q <= 1'b1;
+      else if (r_fire) rvalid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (axil.arvalid && axil.arready) begin
+    if (ar_fire) begin
       read_addr <= axil.araddr[ADDR_W-1:2];
     end
     if (read_s1) begin
       read_dec  <= decode(read_addr);
       read_page <= read_addr[9:8];
+    end
+    if (read_s3) begin
+      axil.rresp <= read_err ? RESP_SLV : RESP_OK;
+      axil.rdata <= read_err ? 32'h0 : (read_is_chan ? read_word[read_chan] : read_global);
     end
   end
 

@@ -329,6 +329,9 @@ module tb;
   logic [63:0] time_now = 64'd1000;
   bit fail_next_start = 1'b0;
   bit cancel_commits = 1'b0;  // a cancel of an armed item finds it committed
+  bit commit_with_answer = 1'b0;  // ... and the commit notice comes with the answer
+  bit commit_at_answer = 1'b0;
+  bit commit_sent = 1'b0;
 
   initial begin
     nco.req_ready    = 0;
@@ -371,6 +374,7 @@ module tb;
   always @(posedge clk) begin
     nco.rsp_valid    <= 1'b0;
     nco.commit_valid <= 1'b0;
+    commit_sent = 1'b0;
     if (!rst_n) begin
       nco_rsp_in = -1;
       foreach (nco_ch[c]) begin
@@ -406,7 +410,11 @@ module tb;
           NREQ_CANCEL: begin
             nco_rsp_q.result = NRSP_CANCELLED;
             if (nco_ch[c].armed) begin
-              if (cancel_commits) begin
+              if (commit_with_answer) begin
+                nco_ch[c].commit_in = -1;
+                nco_rsp_q.result    = NRSP_COMMITTED;
+                commit_at_answer    = 1'b1;
+              end else if (cancel_commits) begin
                 nco_ch[c].commit_in = 0;
                 nco_rsp_q.result    = NRSP_COMMITTED;
               end else begin
@@ -423,6 +431,11 @@ module tb;
       end else if (nco_rsp_in > 0) begin
         nco_rsp_in--;
       end else if (nco_rsp_in == 0) begin
+        if (commit_at_answer) begin
+          nco_commit(int'(nco_rsp_q.chan), 1'b0);
+          commit_at_answer = 1'b0;
+          commit_sent = 1'b1;
+        end
         nco_rsp_q.gen = nco_ch[nco_rsp_q.chan].gen;
         if (nco_rsp_q.result == NRSP_COMMITTED) nco_rsp_q.time_at = time_now;
         nco.rsp_valid <= 1'b1;
@@ -433,7 +446,7 @@ module tb;
       // commits, at most one a cycle
       begin
         bit done;
-        done = 0;
+        done = commit_sent;
         foreach (nco_ch[c]) begin
           if (!done && nco_ch[c].armed && nco_ch[c].commit_in == 0) begin
             nco_commit(c, fail_next_start && nco_ch[c].kind == NREQ_START);
@@ -1588,7 +1601,8 @@ module tb;
     rst_n = 0;
     disable fork;
     dump.valid   = 0;
-    // requests presented during reset must be taken in the first cycle after it
+    // Requests presented during reset are taken at E3, the third edge after the one that first
+    // samples rst_n high. The handshake outputs fall with rst_n, irq from the cycle after E2.
     axil.awvalid = 1;
     axil.wvalid  = 1;
     axil.awaddr  = 14'(base(6) + R_CARR_PHASE);
@@ -1598,11 +1612,12 @@ module tb;
     axil.araddr  = 14'h000;
     axil.bready  = 1;
     axil.rready  = 1;
-    repeat (4) begin
+    for (int edge_index = 0; edge_index < 4; edge_index++) begin
       @(posedge clk);
       `CHECK(!axil.awready && !axil.wready && !axil.arready && !dump.ready,
              "ready high during reset")
-      `CHECK(!axis.tvalid && !irq, "tvalid or irq high during reset")
+      `CHECK(!axis.tvalid, "tvalid high during reset")
+      if (edge_index == 3) `CHECK(!irq, "irq high after E2 of the reset entry")
     end
     #1;
     rst_n = 1;
@@ -1610,9 +1625,12 @@ module tb;
     rx_words.delete();
     rx_start.delete();
     rx_next_seq = 0;
+    repeat (3) begin
+      @(posedge clk);
+      `CHECK(!axil.awready && !axil.wready && !axil.arready, "ready high before E3 of the exit")
+    end
     @(posedge clk);
-    `CHECK(axil.awready && axil.wready && axil.arready,
-           "transfer not accepted in the first cycle after reset")
+    `CHECK(axil.awready && axil.wready && axil.arready, "transfer not accepted at E3 of the exit")
     #1;
     axil.awvalid = 0;
     axil.wvalid  = 0;
@@ -1654,19 +1672,146 @@ module tb;
     expect_cpl(4, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
   endtask
 
+
+
+  // TIME CAPTURE
+  // TIME_LO and TIME_HI read as one 64-bit time taken at the TIME_LO read, also across a carry
+  // into the upper word, and TIME_HI holds that capture until the next TIME_LO read.
+  task automatic test_time_capture();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [31:0] hi_again;
+    logic [63:0] time_before;
+    logic [63:0] time_after;
+    logic [63:0] captured;
+    int reads = 0;
+
+    while (time_now < 64'h0000_0004_0000_0100 || reads < 8) begin
+      time_before = time_now;
+      rd('h010, lo);
+      time_after = time_now;
+      rd('h014, hi);
+      captured = {hi, lo};
+      `CHECK(captured + 64'd2 >= time_before && captured <= time_after, $sformatf(
+             "time 0x%0h read between 0x%0h and 0x%0h", captured, time_before, time_after))
+      wait_cycles($urandom_range(0, 40));
+      rd('h014, hi_again);
+      `CHECK(hi_again == hi, $sformatf(
+             "TIME_HI moved from 0x%0h to 0x%0h without a TIME_LO read", hi, hi_again))
+      reads++;
+    end
+    `CHECK(hi == 32'h4, $sformatf("TIME_HI 0x%0h after the carry", hi))
+  endtask
+
+  // EVENT RECORDS AND THEIR DROP COUNTER
+  // Every event is either written into the stream or counted in DROP_EVENT, never both.
+  task automatic test_event_drops();
+    int c = 5;
+    int tag;
+    int events_before;
+    int events_sent = 0;
+    logic [31:0] drops;
+
+    wr('h03C, 0);
+    rd('h03C, drops);
+    `CHECK(drops == 0, $sformatf("DROP_EVENT %0d after a clear", drops))
+
+    wr(base(c) + R_REC_EN, 32'h8);
+    stage_start(c);
+    command(c, OP_TRACK_E5A, tag);
+    wait_cycles(150);
+    events_before = record_count(REC_EVENT, c);
+    send_report(c, RPT_LOCK, 32'h5);
+    events_sent++;
+    expect_cpl(c, tag, OP_TRACK_E5A, CPL_DONE, RSN_NONE);
+    expect_state(c, ST_TRACKING);
+    for (int k = 0; k < 6; k++) begin
+      send_report(c, RPT_SYNC);
+      events_sent++;
+      wait_cycles($urandom_range(0, 30));
+    end
+    send_report(c, RPT_LOSS, 32'h3);
+    events_sent++;
+    wait_cycles(200);
+    expect_state(c, ST_PULL_IN);
+
+    rd('h03C, drops);
+    `CHECK(record_count(REC_EVENT, c) - events_before + int'(drops) == events_sent,
+               $sformatf("%0d event records and %0d drops for %0d events", record_count(
+                         REC_EVENT, c) - events_before, drops, events_sent))
+  endtask
+
+  // CANCEL MEETS COMMIT
+  // The NCO answers a cancel as committed in the cycle of the commit notice. A retune that
+  // committed reached its goal and completes as done, a start that committed is superseded.
+  task automatic test_cancel_meets_commit();
+    int c = 8;
+    int tag;
+    int release_tag;
+
+    stage_start(c);
+    command(c, OP_TRACK_JOINT, tag);
+    wait_cycles(120);
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
+
+    hold_commits       = 1;
+    commit_with_answer = 1;
+    command(c, OP_RETUNE, tag);
+    wait_cycles(40);
+    command(c, OP_RELEASE, release_tag);
+    expect_cpl(c, tag, OP_RETUNE, CPL_DONE, RSN_NONE);
+    expect_cpl(c, release_tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_state(c, ST_IDLE);
+
+    stage_start(c);
+    command(c, OP_TRACK_JOINT, tag);
+    wait_cycles(40);
+    command(c, OP_RELEASE, release_tag);
+    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_SUPERSEDED, RSN_NONE);
+    expect_cpl(c, release_tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_state(c, ST_IDLE);
+    hold_commits       = 0;
+    commit_with_answer = 0;
+  endtask
+
   // SEQUENCE
   int unsigned seed;
 
+  string scenario;
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "all";
     void'($urandom(seed));
     build_map();
     foreach (tag_next[c]) tag_next[c] = 0;
+
+    // the time carries into the upper word early in this run
+    if (scenario == "time_capture") time_now = 64'h0000_0003_FFFF_FE00;
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1;
     wait_cycles(5);
 
+    case (scenario)
+      "all":                 run_all();
+      "time_capture":        test_time_capture();
+      "event_drops":         test_event_drops();
+      "cancel_meets_commit": test_cancel_meets_commit();
+      default: begin
+        errors++;
+        $error("unknown scenario %s", scenario);
+      end
+    endcase
+
+    wait_cycles(100);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  task automatic run_all();
     $display("registers");
     test_registers();
     test_same_cycle();
@@ -1690,12 +1835,7 @@ module tb;
     $display("reset");
     test_reset();
     check_unique();
-
-    wait_cycles(100);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL: %0d errors", errors);
-    $finish;
-  end
+  endtask
 
   initial begin
     #20ms;

@@ -1,4 +1,4 @@
-TESTS += ctl ctl-no-acq
+TESTS += ctl ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit
 
 CTL_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
                $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
@@ -25,3 +25,23 @@ test-ctl-no-acq:
 	$(call sim_sv_rand,$(BUILD)/ctl-no-acq,+define+CTL_NO_ACQ $(CTL_SOURCES),tb,2,lao_ctl)
 	grep -q '^PASS' $(BUILD)/ctl-no-acq/sim_1.log
 	grep -q '^PASS' $(BUILD)/ctl-no-acq/sim_2.log
+
+# DIRECTED SCENARIOS
+# Scenarios of the same testbench chosen by +scenario, two seeds each in the simulator.
+CTL_SCENARIOS := time-capture:time_capture event-drops:event_drops cancel-commit:cancel_meets_commit
+
+# ctl_scenario(TEST,SCENARIO)
+define ctl_scenario
+.PHONY: test-ctl-$(1) test-ctl-$(1)-mut
+test-ctl-$(1):
+	rm -rf $$(BUILD)/ctl-$(1)
+	$$(call sim_sv_rand,$$(BUILD)/ctl-$(1),$$(CTL_SOURCES) +scenario=$(2),tb,1,lao_ctl)
+	$$(call sim_sv_rand,$$(BUILD)/ctl-$(1),$$(CTL_SOURCES) +scenario=$(2),tb,2,lao_ctl)
+	grep -q '^PASS' $$(BUILD)/ctl-$(1)/sim_1.log
+	grep -q '^PASS' $$(BUILD)/ctl-$(1)/sim_2.log
+
+test-ctl-$(1)-mut:
+	$$(call mutant_run,ctl-$(1)-mut,$$(CTL_SOURCES) +scenario=$(2),tb,lao_ctl,^PASS)
+endef
+
+$(foreach s,$(CTL_SCENARIOS),$(eval $(call ctl_scenario,$(word 1,$(subst :, ,$(s))),$(word 2,$(subst :, ,$(s))))))
