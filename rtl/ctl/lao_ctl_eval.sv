@@ -57,7 +57,10 @@ module lao_ctl_eval
     input  logic     [CHAN_W-1:0] acq_ack_chan,
     input  logic                  acq_res_valid,
     output logic                  acq_res_ready,
+    // Without the engine only the channel field is read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  acq_res_t              acq_res,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECORDS AND STATUS
     output logic       [NUM_CH-1:0] cpl_valid,
@@ -76,56 +79,6 @@ module lao_ctl_eval
     output logic       [       4:0] acq_queued,
     output logic       [      31:0] acq_count
 );
-
-  // CHANNEL CONTEXT
-  typedef enum logic [2:0] {
-    PH_ARMED      = 3'd0,  // request at the NCO unit, start armed or commit pending
-    PH_PULL       = 3'd1,  // track command committed, waiting for lock
-    PH_ACQ        = 3'd2,  // acquisition requested
-    PH_ACQ_CANCEL = 3'd3,  // acquisition cancel sent, waiting for the ack
-    PH_FAILING    = 3'd4   // pull-in limit reached, release pending
-  } phase_e;
-
-  typedef struct packed {
-    logic [1:0]                         state;
-    logic [1:0]                         mode;
-    logic [GEN_W-1:0]                   gen;
-    logic                               locked;
-    logic                               sec_wipe;
-    logic [15:0]                        cn0;
-    logic [19:0]                        last_status;
-    logic [31:0]                        cpl_count;
-    logic                               fl_valid;
-    logic [OP_W-1:0]                    fl_op;
-    logic [TAG_W-1:0]                   fl_tag;
-    phase_e                             fl_phase;
-    logic [1:0]                         fl_mode;
-    logic                               fl_sec_valid;
-    logic                               fl_handoff;
-    logic                               fl_start;      // start of a stopped channel
-    logic [15:0]                        pull_count;
-    logic [15:0]                        pull_limit;
-    logic [LEN_W-1:0]                   live_len;
-    logic [NUM_CODES-1:0][SECLEN_W-1:0] live_sec_len;
-    logic [RATE_W-1:0]                  live_rate;
-    logic                               cpl_valid;
-    cpl_t                               cpl;
-  } ctx_t;
-
-  typedef enum logic [3:0] {
-    A_NONE,
-    A_CPL_NEW,          // complete the command just evaluated
-    A_SUPERSEDE,        // complete the command in flight as superseded
-    A_ARM,              // start, mode change or retune requested
-    A_ACQ_SENT,         // acquisition requested
-    A_ACQ_CANCEL_SENT,
-    A_RELEASED,         // release answered
-    A_FAIL_RELEASED,    // pull-in failure release answered
-    A_CANCEL_RESOLVE,   // cancel answered
-    A_RES_REJECT,
-    A_RES_FAIL,
-    A_HANDOFF
-  } action_e;
 
   typedef enum logic [3:0] {
     EV_IDLE,
@@ -162,70 +115,50 @@ module lao_ctl_eval
   logic      [       3:0] action_code;
   logic      [       3:0] action_reason;
   acq_res_t               res_q;
-  logic      [CHAN_W-1:0] rr_ptr;
-
-  function automatic logic is_track(input logic [OP_W-1:0] op);
-    return op == OP_TRACK_JOINT || op == OP_TRACK_E5A || op == OP_TRACK_E5B;
-  endfunction
 
   function automatic logic [1:0] track_mode(input logic [OP_W-1:0] op);
     return (op == OP_TRACK_E5A) ? MODE_E5A : (op == OP_TRACK_E5B) ? MODE_E5B : MODE_JOINT;
   endfunction
 
-  function automatic logic is_running(input logic [1:0] state);
-    return state == ST_PULL_IN || state == ST_TRACKING;
-  endfunction
-
   // JOB SELECTION
-  logic [NUM_CH-1:0] idle_low_seen;
-  logic [NUM_CH-1:0] cmd_ready;
-  logic [NUM_CH-1:0] fail_ready;
-  logic              pick_cmd;
-  logic [CHAN_W-1:0] pick_cmd_chan;
-  logic              pick_fail;
-  logic [CHAN_W-1:0] pick_fail_chan;
+  logic                take_res;
+  logic                queue_visit;
+  logic                res_open;
+  logic   [NUM_CH-1:0] idle_low_seen;
+  logic   [NUM_CH-1:0] ctx_cpl_valid;
+  logic   [NUM_CH-1:0] ctx_fl_valid;
+  phase_e [NUM_CH-1:0] ctx_fl_phase;
+  logic                pick_cmd;
+  logic   [CHAN_W-1:0] pick_cmd_chan;
+  logic                pick_fail;
+  logic   [CHAN_W-1:0] pick_fail_chan;
 
-  for (genvar c = 0; c < NUM_CH; c++) begin : g_ready
-    assign cmd_ready[c] = queue_count[c] != '0 && !ctx[c].cpl_valid && idle_low_seen[c] &&
-                          !code_busy[c] &&
-                          !(ctx[c].fl_valid && (ctx[c].fl_phase == PH_ACQ_CANCEL ||
-                                                ctx[c].fl_phase == PH_FAILING));
-    assign fail_ready[c] = ctx[c].fl_valid && ctx[c].fl_phase == PH_FAILING;
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_flags
+    assign ctx_cpl_valid[c] = ctx[c].cpl_valid;
+    assign ctx_fl_valid[c]  = ctx[c].fl_valid;
+    assign ctx_fl_phase[c]  = ctx[c].fl_phase;
   end
 
-  // round robin from rr_ptr, over a vector widened so that a channel number indexes it in every
-  // build
-  logic [MAX_CHANNELS-1:0] cmd_ready_all;
+  lao_ctl_pick #(
+      .NUM_CH(NUM_CH)
+  ) u_pick (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .queue_count   (queue_count),
+      .cpl_valid     (ctx_cpl_valid),
+      .fl_valid      (ctx_fl_valid),
+      .fl_phase      (ctx_fl_phase),
+      .idle_low_seen (idle_low_seen),
+      .code_busy     (code_busy),
+      .advance       (queue_visit),
+      .pick_cmd      (pick_cmd),
+      .pick_cmd_chan (pick_cmd_chan),
+      .pick_fail     (pick_fail),
+      .pick_fail_chan(pick_fail_chan)
+  );
 
-  assign cmd_ready_all = MAX_CHANNELS'(cmd_ready);
-
-  always_comb begin
-    pick_cmd      = 1'b0;
-    pick_cmd_chan = '0;
-    for (int n = NUM_CH - 1; n >= 0; n--) begin
-      logic [CHAN_W:0] c;
-      c = {1'b0, rr_ptr} + (CHAN_W + 1)'(n);
-      if (c >= (CHAN_W + 1)'(NUM_CH)) c = c - (CHAN_W + 1)'(NUM_CH);
-      if (cmd_ready_all[c[CHAN_W-1:0]]) begin
-        pick_cmd = 1'b1;
-        pick_cmd_chan = c[CHAN_W-1:0];
-      end
-    end
-    pick_fail      = 1'b0;
-    pick_fail_chan = '0;
-    for (int c = NUM_CH - 1; c >= 0; c--) begin
-      if (fail_ready[c]) begin
-        pick_fail      = 1'b1;
-        pick_fail_chan = CHAN_W'(c);
-      end
-    end
-  end
-
-  logic take_res;
-  logic queue_visit;
-
-  assign take_res      = ACQ_EN && ev_state == EV_IDLE && acq_res_valid && !acq_rec_valid;
-  assign acq_res_ready = take_res;
+  assign take_res      = ACQ_EN && res_open && acq_res_valid;
+  assign acq_res_ready = res_open;
   assign queue_visit   = ev_state == EV_IDLE && !take_res && !pick_fail && pick_cmd;
   assign queue_read    = queue_visit && !ctx[pick_cmd_chan].fl_valid;
   assign queue_chan    = pick_cmd_chan;
@@ -348,15 +281,69 @@ module lao_ctl_eval
   assign no_engine = entry_q.op == OP_ACQUIRE && !ACQ_EN;
 
   // EVALUATOR
-  logic [1:0] arm_mode;
+  logic      [1:0] arm_mode;
+  logic            accept;  // the decision starts a request
+  logic            handoff;  // the result hands the channel off
+  ev_state_e       ev_next;
 
   assign arm_mode = (entry_q.op == OP_RETUNE) ? cur_ctx_q.mode : track_mode(entry_q.op);
+  assign accept = !reserved && !illegal && !no_engine && entry_q.op != OP_RELEASE && range_ok;
+  assign handoff  = cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
+                    cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag &&
+                    !res_q.range_err && res_q.detected;
+
+  always_comb begin
+    ev_next = ev_state;
+    case (ev_state)
+      EV_IDLE: begin
+        if (take_res) ev_next = EV_RES;
+        else if (pick_fail) ev_next = EV_NCO_REQ;
+        else if (queue_visit) ev_next = ctx[pick_cmd_chan].fl_valid ? EV_END : EV_ENTRY;
+      end
+      EV_ENTRY:      ev_next = EV_CHECK;
+      EV_CHECK:      if (check_valid) ev_next = EV_DECIDE;
+      EV_DECIDE: begin
+        if (accept) ev_next = (entry_q.op == OP_ACQUIRE) ? EV_ACQ_REQ : EV_NCO_REQ;
+        else if (!reserved && !illegal && entry_q.op == OP_RELEASE && running_q) begin
+          ev_next = EV_NCO_REQ;
+        end else begin
+          ev_next = EV_IDLE;
+        end
+      end
+      EV_END: begin
+        if (cur_ctx_q.fl_phase == PH_ARMED) ev_next = EV_NCO_REQ;
+        else if (cur_ctx_q.fl_phase == PH_ACQ) ev_next = EV_ACQ_CANCEL;
+        else ev_next = EV_IDLE;
+      end
+      EV_RES:        ev_next = handoff ? EV_NCO_REQ : EV_IDLE;
+      EV_NCO_REQ:    if (nco_req_ready) ev_next = EV_NCO_RSP;
+      EV_NCO_RSP:    if (nco_rsp_valid && nco_rsp.chan == cur) ev_next = EV_IDLE;
+      EV_ACQ_REQ:    if (acq_req_ready) ev_next = EV_IDLE;
+      EV_ACQ_CANCEL: if (acq_cancel_ready) ev_next = EV_IDLE;
+      default:       ev_next = EV_IDLE;
+    endcase
+  end
+
+  // The result port's ready is a flop. It is high only in a cycle that the evaluator spends idle
+  // with no acquisition record waiting, so a result is taken exactly where it was before.
+  logic acq_rec_next;
+
+  assign acq_rec_next = take_res || (acq_rec_valid && !acq_rec_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ev_state         <= EV_IDLE;
+      ev_state <= EV_IDLE;
+      res_open <= 1'b0;
+    end else begin
+      ev_state <= ev_next;
+      res_open <= ACQ_EN && ev_next == EV_IDLE && !acq_rec_next;
+    end
+  end
+
+  // REQUESTS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       cur              <= '0;
-      rr_ptr           <= '0;
       nco_req_valid    <= 1'b0;
       acq_req_valid    <= 1'b0;
       acq_cancel_valid <= 1'b0;
@@ -368,130 +355,128 @@ module lao_ctl_eval
       case (ev_state)
         EV_IDLE: begin
           if (take_res) begin
-            cur       <= acq_res.chan;
-            res_q     <= acq_res;
-            shadow_q  <= shadow[acq_res.chan];
-            cur_ctx_q <= ctx[acq_res.chan];
-            ev_state  <= EV_RES;
+            cur <= acq_res.chan;
           end else if (pick_fail) begin
             cur           <= pick_fail_chan;
             nco_req_valid <= 1'b1;
-            nco_req       <= '{chan: pick_fail_chan, kind: NREQ_RELEASE, cfg: '0};
             rsp_kind      <= WAIT_FAIL;
-            ev_state      <= EV_NCO_REQ;
           end else if (queue_visit) begin
-            cur       <= pick_cmd_chan;
-            rr_ptr    <= (pick_cmd_chan == CHAN_W'(NUM_CH - 1)) ? '0 : pick_cmd_chan + 1'b1;
-            shadow_q  <= shadow[pick_cmd_chan];
-            cur_ctx_q <= ctx[pick_cmd_chan];
-            ev_state  <= ctx[pick_cmd_chan].fl_valid ? EV_END : EV_ENTRY;
+            cur <= pick_cmd_chan;
           end
         end
 
-        EV_ENTRY: begin
-          entry_q  <= queue_entry;
-          ev_state <= EV_CHECK;
-        end
-
-        EV_CHECK: begin
-          if (check_valid) ev_state <= EV_DECIDE;
-        end
-
         EV_DECIDE: begin
-          ev_state <= EV_IDLE;
-          if (!reserved && !illegal && !no_engine && entry_q.op != OP_RELEASE && range_ok) begin
+          if (accept) begin
             if (entry_q.op == OP_ACQUIRE) begin
               acq_req_valid <= 1'b1;
-              acq_req       <= build_acq(cur, shadow_q, entry_q);
-              ev_state      <= EV_ACQ_REQ;
             end else begin
-              nco_req_valid <= 1'b1;
-              nco_req.chan <= cur;
-              nco_req.kind  <= (entry_q.op == OP_RETUNE) ? NREQ_RETUNE :
-                               running_q ? NREQ_MODE : NREQ_START;
-              nco_req.cfg <= build_cfg(shadow_q, entry_q, cur_ctx_q, !running_q, arm_mode);
-              rsp_kind <= WAIT_ARM;
+              nco_req_valid    <= 1'b1;
+              rsp_kind         <= WAIT_ARM;
               loop_stage_valid <= 1'b1;
-              loop_stage_chan <= cur;
-              loop_stage_data <= build_loop(
-                  shadow_q,
-                  cur_ctx_q,
-                  !running_q,
-                  running_q ? cur_ctx_q.sec_wipe : entry_q.sec_valid,
-                  arm_mode
-              );
-              ev_state <= EV_NCO_REQ;
             end
           end else if (!reserved && !illegal && entry_q.op == OP_RELEASE && running_q) begin
             nco_req_valid <= 1'b1;
-            nco_req       <= '{chan: cur, kind: NREQ_RELEASE, cfg: '0};
             rsp_kind      <= WAIT_RELEASE;
-            ev_state      <= EV_NCO_REQ;
           end
         end
 
         EV_END: begin
-          ev_state <= EV_IDLE;
           if (cur_ctx_q.fl_phase == PH_ARMED) begin
             nco_req_valid <= 1'b1;
-            nco_req       <= '{chan: cur, kind: NREQ_CANCEL, cfg: '0};
             rsp_kind      <= WAIT_CANCEL;
-            ev_state      <= EV_NCO_REQ;
           end else if (cur_ctx_q.fl_phase == PH_ACQ) begin
             acq_cancel_valid <= 1'b1;
-            acq_cancel_chan  <= cur;
-            acq_cancel_tag   <= cur_ctx_q.fl_tag;
-            ev_state         <= EV_ACQ_CANCEL;
           end
         end
 
         EV_RES: begin
-          ev_state <= EV_IDLE;
-          if (cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
-              cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag &&
-              !res_q.range_err && res_q.detected) begin
-            nco_req_valid <= 1'b1;
-            nco_req.chan <= cur;
-            nco_req.kind <= NREQ_START;
-            nco_req.cfg <= build_cfg(
-                shadow_q, handoff_entry(res_q), cur_ctx_q, 1'b1, cur_ctx_q.fl_mode
-            );
-            rsp_kind <= WAIT_ARM;
+          if (handoff) begin
+            nco_req_valid    <= 1'b1;
+            rsp_kind         <= WAIT_ARM;
             loop_stage_valid <= 1'b1;
-            loop_stage_chan <= cur;
-            loop_stage_data <= build_loop(shadow_q, cur_ctx_q, 1'b1, 1'b0, cur_ctx_q.fl_mode);
-            ev_state <= EV_NCO_REQ;
           end
         end
 
         EV_NCO_REQ: begin
-          if (nco_req_ready) begin
-            nco_req_valid <= 1'b0;
-            ev_state      <= EV_NCO_RSP;
-          end
-        end
-
-        EV_NCO_RSP: begin
-          if (nco_rsp_valid && nco_rsp.chan == cur) ev_state <= EV_IDLE;
+          if (nco_req_ready) nco_req_valid <= 1'b0;
         end
 
         EV_ACQ_REQ: begin
-          if (acq_req_ready) begin
-            acq_req_valid <= 1'b0;
-            ev_state      <= EV_IDLE;
-          end
+          if (acq_req_ready) acq_req_valid <= 1'b0;
         end
 
         EV_ACQ_CANCEL: begin
-          if (acq_cancel_ready) begin
-            acq_cancel_valid <= 1'b0;
-            ev_state         <= EV_IDLE;
-          end
+          if (acq_cancel_ready) acq_cancel_valid <= 1'b0;
         end
 
-        default: ev_state <= EV_IDLE;
+        default: ;
       endcase
     end
+  end
+
+  // REQUEST CONTENTS
+  // Written only together with their valids, so they are not reset.
+  always_ff @(posedge clk) begin
+    case (ev_state)
+      EV_IDLE: begin
+        if (!take_res && pick_fail) begin
+          nco_req <= '{chan: pick_fail_chan, kind: NREQ_RELEASE, cfg: '0};
+        end
+        if (take_res) begin
+          shadow_q  <= shadow[acq_res.chan];
+          cur_ctx_q <= ctx[acq_res.chan];
+        end else if (!pick_fail && queue_visit) begin
+          shadow_q  <= shadow[pick_cmd_chan];
+          cur_ctx_q <= ctx[pick_cmd_chan];
+        end
+      end
+
+      EV_ENTRY: entry_q <= queue_entry;
+
+      EV_DECIDE: begin
+        if (accept) begin
+          if (entry_q.op == OP_ACQUIRE) begin
+            acq_req <= build_acq(cur, shadow_q, entry_q);
+          end else begin
+            nco_req.chan <= cur;
+            nco_req.kind <= (entry_q.op == OP_RETUNE) ? NREQ_RETUNE :
+                            running_q ? NREQ_MODE : NREQ_START;
+            nco_req.cfg <= build_cfg(shadow_q, entry_q, cur_ctx_q, !running_q, arm_mode);
+            loop_stage_chan <= cur;
+            loop_stage_data <= build_loop(
+                shadow_q,
+                cur_ctx_q,
+                !running_q,
+                running_q ? cur_ctx_q.sec_wipe : entry_q.sec_valid,
+                arm_mode
+            );
+          end
+        end else begin
+          nco_req <= '{chan: cur, kind: NREQ_RELEASE, cfg: '0};
+        end
+      end
+
+      EV_END: begin
+        if (cur_ctx_q.fl_phase == PH_ARMED) begin
+          nco_req <= '{chan: cur, kind: NREQ_CANCEL, cfg: '0};
+        end else begin
+          acq_cancel_chan <= cur;
+          acq_cancel_tag  <= cur_ctx_q.fl_tag;
+        end
+      end
+
+      EV_RES: begin
+        nco_req.chan <= cur;
+        nco_req.kind <= NREQ_START;
+        nco_req.cfg <= build_cfg(
+            shadow_q, handoff_entry(res_q), cur_ctx_q, 1'b1, cur_ctx_q.fl_mode
+        );
+        loop_stage_chan <= cur;
+        loop_stage_data <= build_loop(shadow_q, cur_ctx_q, 1'b1, 1'b0, cur_ctx_q.fl_mode);
+      end
+
+      default: ;
+    endcase
   end
 
   assign queue_pop      = ev_state == EV_DECIDE;
@@ -559,264 +544,60 @@ module lao_ctl_eval
     endcase
   end
 
-  // CHANNEL UPDATE
-  logic [NUM_CH-1:0] cpl_hit;
-  logic [NUM_CH-1:0] lock_hit;
-  logic [NUM_CH-1:0] commit_hit;
+  // CHANNEL CONTEXTS
+  logic        [NUM_CH-1:0] cpl_hit;
+  logic        [NUM_CH-1:0] lock_hit;
+  logic        [NUM_CH-1:0] commit_hit;
+  action_arg_t              arg;
 
-  function automatic ctx_t complete(input ctx_t x, input logic [OP_W-1:0] op,
-                                    input logic [TAG_W-1:0] tag, input logic [3:0] code,
-                                    input logic [3:0] reason, input logic [TIME_W-1:0] now);
-    ctx_t y;
-    y             = x;
-    y.cpl_valid   = 1'b1;
-    y.cpl.op      = op;
-    y.cpl.tag     = tag;
-    y.cpl.code    = code;
-    y.cpl.reason  = reason;
-    y.cpl.time_at = now;
-    y.last_status = {reason, code, op, tag};
-    y.cpl_count   = x.cpl_count + 1'b1;
-    y.fl_valid    = 1'b0;
-    return y;
-  endfunction
-
-  function automatic ctx_t stop(input ctx_t x);
-    ctx_t y;
-    y          = x;
-    y.state    = ST_IDLE;
-    y.locked   = 1'b0;
-    y.sec_wipe = 1'b0;
-    return y;
-  endfunction
+  always_comb begin
+    arg.op        = entry_q.op;
+    arg.tag       = entry_q.tag;
+    arg.code      = action_code;
+    arg.reason    = action_reason;
+    arg.arm_mode  = arm_mode;
+    arg.acq_mode  = entry_q.acq_search[29:28];
+    arg.sec_valid = entry_q.sec_valid;
+    arg.start     = !running_q;
+    arg.pull_in   = shadow_q.pull_in;
+    arg.code_len  = shadow_q.code_len;
+    arg.sec_len   = shadow_q.sec_len;
+    arg.code_rate = (ev_state == EV_RES) ? res_q.code_rate : entry_q.code_rate;
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
-    ctx_t next;
-    logic here;
-    logic commit_here;
-    logic rpt_here;
-
-    assign here        = cur == CHAN_W'(c);
-    assign commit_here = nco_commit_valid && nco_commit.chan == CHAN_W'(c);
-    assign rpt_here    = rpt_valid && rpt.chan == CHAN_W'(c);
-
-    always_comb begin
-      next          = ctx[c];
-      cpl_hit[c]    = 1'b0;
-      lock_hit[c]   = 1'b0;
-      commit_hit[c] = 1'b0;
-
-      if (cpl_take[c]) next.cpl_valid = 1'b0;
-
-      if (nco_rsp_valid && nco_rsp.chan == CHAN_W'(c)) next.gen = nco_rsp.gen;
-
-      // evaluator
-      if (here) begin
-        case (action)
-          A_CPL_NEW: begin
-            next = complete(next, entry_q.op, entry_q.tag, action_code, action_reason, time_now);
-            cpl_hit[c] = 1'b1;
-          end
-          A_SUPERSEDE: begin
-            next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
-            cpl_hit[c] = 1'b1;
-          end
-          A_ARM: begin
-            next.fl_valid     = 1'b1;
-            next.fl_op        = entry_q.op;
-            next.fl_tag       = entry_q.tag;
-            next.fl_phase     = PH_ARMED;
-            next.fl_mode      = arm_mode;
-            next.fl_sec_valid = entry_q.sec_valid;
-            next.fl_handoff   = 1'b0;
-            next.fl_start     = !running_q;
-            next.pull_count   = '0;
-            next.pull_limit   = shadow_q.pull_in;
-            if (!running_q) begin
-              next.state        = ST_PULL_IN;
-              next.mode         = arm_mode;
-              next.locked       = 1'b0;
-              next.sec_wipe     = 1'b0;
-              next.live_len     = shadow_q.code_len;
-              next.live_sec_len = shadow_q.sec_len;
-              next.live_rate    = entry_q.code_rate;
-            end
-          end
-          A_ACQ_SENT: begin
-            next.fl_valid   = 1'b1;
-            next.fl_op      = OP_ACQUIRE;
-            next.fl_tag     = entry_q.tag;
-            next.fl_phase   = PH_ACQ;
-            next.fl_mode    = entry_q.acq_search[29:28];
-            next.fl_handoff = 1'b0;
-            next.fl_start   = 1'b0;
-            next.pull_limit = shadow_q.pull_in;
-            next.state      = ST_ACQUIRING;
-          end
-          A_ACQ_CANCEL_SENT: begin
-            next.fl_phase = PH_ACQ_CANCEL;
-          end
-          A_RELEASED: begin
-            next = stop(complete(next, entry_q.op, entry_q.tag, CPL_DONE, RSN_NONE, time_now));
-            cpl_hit[c] = 1'b1;
-          end
-          A_FAIL_RELEASED: begin
-            if (next.fl_valid) begin
-              next = stop(
-                  complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_LOSS_OF_LOCK, time_now));
-              cpl_hit[c] = 1'b1;
-            end
-          end
-          A_CANCEL_RESOLVE: begin
-            if (next.fl_valid) begin
-              if (next.fl_phase == PH_ARMED &&
-                  (nco_rsp.result == NRSP_COMMITTED || (commit_here && !nco_commit.failed))) begin
-                // the armed item took effect before the cancel reached it
-                commit_hit[c] = 1'b1;
-                next.state    = ST_PULL_IN;
-                next.locked   = 1'b0;
-                next.mode     = next.fl_mode;
-                if (next.fl_start) next.sec_wipe = next.fl_sec_valid;
-                if (next.fl_op == OP_RETUNE || next.fl_handoff) begin
-                  next = complete(
-                    next,
-                    next.fl_op,
-                    next.fl_tag,
-                    CPL_DONE,
-                    RSN_NONE,
-                    commit_here ? nco_commit.time_at : nco_rsp.time_at
-                  );
-                end else begin
-                  next =
-                      complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
-                end
-              end else if (next.fl_phase == PH_ARMED) begin
-                if (next.fl_start) next = stop(next);
-                next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
-              end else begin
-                next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
-              end
-              cpl_hit[c] = 1'b1;
-            end
-          end
-          A_RES_REJECT: begin
-            next = stop(complete(next, next.fl_op, next.fl_tag, CPL_REJECTED, RSN_RANGE, time_now));
-            cpl_hit[c] = 1'b1;
-          end
-          A_RES_FAIL: begin
-            next = stop(
-                complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
-            cpl_hit[c] = 1'b1;
-          end
-          A_HANDOFF: begin
-            next.fl_phase     = PH_ARMED;
-            next.fl_handoff   = 1'b1;
-            next.fl_start     = 1'b1;
-            next.fl_sec_valid = 1'b0;
-            next.state        = ST_PULL_IN;
-            next.mode         = next.fl_mode;
-            next.locked       = 1'b0;
-            next.sec_wipe     = 1'b0;
-            next.live_len     = shadow_q.code_len;
-            next.live_sec_len = shadow_q.sec_len;
-            next.live_rate    = res_q.code_rate;
-          end
-          default: ;
-        endcase
-      end
-
-      // commit notices
-      if (commit_here) begin
-        next.gen = nco_commit.gen;
-        if (!(here && action == A_CANCEL_RESOLVE) && next.fl_valid &&
-            next.fl_phase == PH_ARMED) begin
-          if (nco_commit.failed) begin
-            if (next.fl_start) begin
-              next = stop(
-                complete(
-                  next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_TIME_LOAD, nco_commit.time_at)
-              );
-              cpl_hit[c] = 1'b1;
-            end
-          end else begin
-            commit_hit[c] = 1'b1;
-            next.state    = ST_PULL_IN;
-            next.locked   = 1'b0;
-            if (next.fl_op == OP_RETUNE || next.fl_handoff) begin
-              next =
-                  complete(next, next.fl_op, next.fl_tag, CPL_DONE, RSN_NONE, nco_commit.time_at);
-              cpl_hit[c] = 1'b1;
-            end else begin
-              next.mode       = next.fl_mode;
-              next.fl_phase   = PH_PULL;
-              next.pull_count = '0;
-              if (next.fl_start) next.sec_wipe = next.fl_sec_valid;
-            end
-          end
-        end
-      end
-
-      // acquisition cancel acknowledged
-      if (ACQ_EN && acq_ack_valid && acq_ack_chan == CHAN_W'(c) && next.fl_valid &&
-          next.fl_phase == PH_ACQ_CANCEL) begin
-        next = stop(complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now));
-        cpl_hit[c] = 1'b1;
-      end
-
-      // reports of the current generation
-      if (rpt_here && rpt.gen == next.gen && is_running(next.state)) begin
-        case (rpt.kind)
-          RPT_LOCK: begin
-            if (next.state == ST_PULL_IN) begin
-              next.state  = ST_TRACKING;
-              next.locked = 1'b1;
-              lock_hit[c] = 1'b1;
-              if (next.fl_valid && next.fl_phase == PH_PULL && is_track(next.fl_op)) begin
-                next = complete(next, next.fl_op, next.fl_tag, CPL_DONE, RSN_NONE, time_now);
-                cpl_hit[c] = 1'b1;
-              end
-            end
-          end
-          RPT_LOSS: begin
-            if (next.state == ST_TRACKING) begin
-              next.state  = ST_PULL_IN;
-              next.locked = 1'b0;
-              lock_hit[c] = 1'b1;
-            end
-          end
-          RPT_SYNC: next.sec_wipe = 1'b1;
-          RPT_CN0:  next.cn0 = rpt.value[15:0];
-          default:  ;
-        endcase
-      end
-
-      // dumps of the current generation
-      if (dump_fire && dump_chan == CHAN_W'(c) && dump_gen == next.gen) begin
-        next.live_rate = dump_rate;
-        if (next.fl_valid && next.fl_phase == PH_PULL && next.pull_limit != '0) begin
-          if (next.pull_count >= next.pull_limit) begin
-            next.fl_phase = PH_FAILING;
-          end else begin
-            next.pull_count = next.pull_count + 1'b1;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        ctx[c]           <= '0;
-        ctx[c].state     <= ST_IDLE;
-        ctx[c].fl_phase  <= PH_ARMED;
-        code_idle[c]     <= 1'b1;
-        idle_low_seen[c] <= 1'b0;
-      end else begin
-        ctx[c] <= next;
-        code_idle[c]     <= next.state == ST_IDLE && !next.fl_valid && queue_count[c] == '0 &&
-                            !(queue_read && pick_cmd_chan == CHAN_W'(c));
-        idle_low_seen[c] <= !code_idle[c];
-      end
-    end
+    lao_ctl_chan #(
+        .CHAN  (CHAN_W'(c)),
+        .ACQ_EN(ACQ_EN)
+    ) u_chan (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .here            (cur == CHAN_W'(c)),
+        .action          (action),
+        .arg             (arg),
+        .time_now        (time_now),
+        .queue_empty     (queue_count[c] == '0),
+        .head_read       (queue_read && pick_cmd_chan == CHAN_W'(c)),
+        .cpl_take        (cpl_take[c]),
+        .nco_rsp_valid   (nco_rsp_valid),
+        .nco_rsp         (nco_rsp),
+        .nco_commit_valid(nco_commit_valid),
+        .nco_commit      (nco_commit),
+        .acq_ack_valid   (acq_ack_valid),
+        .acq_ack_chan    (acq_ack_chan),
+        .rpt_valid       (rpt_valid),
+        .rpt             (rpt),
+        .dump_fire       (dump_fire),
+        .dump_chan       (dump_chan),
+        .dump_gen        (dump_gen),
+        .dump_rate       (dump_rate),
+        .ctx             (ctx[c]),
+        .cpl_hit         (cpl_hit[c]),
+        .lock_hit        (lock_hit[c]),
+        .commit_hit      (commit_hit[c]),
+        .code_idle       (code_idle[c]),
+        .idle_low_seen   (idle_low_seen[c])
+    );
 
     assign cpl_valid[c]        = ctx[c].cpl_valid;
     assign cpl[c]              = ctx[c].cpl;
@@ -880,10 +661,20 @@ module lao_ctl_eval
         acq_rec_valid <= 1'b0;
       end
     end
-    if (take_res) begin
-      acq_rec     <= acq_res;
-      acq_rec_gen <= ctx[acq_res.chan].gen;
+  end
+
+  if (ACQ_EN) begin : g_acq_rec
+    always_ff @(posedge clk) begin
+      if (take_res) begin
+        res_q       <= acq_res;
+        acq_rec     <= acq_res;
+        acq_rec_gen <= ctx[acq_res.chan].gen;
+      end
     end
+  end else begin : g_no_acq_rec
+    assign res_q       = '0;
+    assign acq_rec     = '0;
+    assign acq_rec_gen = '0;
   end
 
   always_comb begin

@@ -5,7 +5,7 @@ module lao_ctl_ofifo #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic port_rst_n,  // gates tvalid only
+    input logic port_rst_n, // gates tvalid only
 
     input  logic               write_valid,
     input  logic [       63:0] write_data,
@@ -38,10 +38,10 @@ module lao_ctl_ofifo #(
   assign axis.tdata  = out_word[63:0];
   assign axis.tlast  = out_word[64];
 
-  assign pop        = axis.tvalid && axis.tready;
-  assign held       = 2'(out_valid) + 2'(skid_valid);
-  assign read_issue = stored != '0 && (held + 2'(read_pending) - 2'(pop)) < 2'd2;
-  assign free       = COUNT_W'(DEPTH) - stored;
+  assign pop         = axis.tvalid && axis.tready;
+  assign held        = 2'(out_valid) + 2'(skid_valid);
+  assign read_issue  = stored != '0 && (held + 2'(read_pending) - 2'(pop)) < 2'd2;
+  assign free        = COUNT_W'(DEPTH) - stored;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

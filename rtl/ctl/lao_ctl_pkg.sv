@@ -205,4 +205,79 @@ package lao_ctl_pkg;
     logic [TIME_W-1:0] time_at;
   } event_rec_t;
 
+  // CHANNEL CONTEXT
+  typedef enum logic [2:0] {
+    PH_ARMED      = 3'd0,  // request at the NCO unit, start armed or commit pending
+    PH_PULL       = 3'd1,  // track command committed, waiting for lock
+    PH_ACQ        = 3'd2,  // acquisition requested
+    PH_ACQ_CANCEL = 3'd3,  // acquisition cancel sent, waiting for the ack
+    PH_FAILING    = 3'd4   // pull-in limit reached, release pending
+  } phase_e;
+
+  typedef struct packed {
+    logic [1:0]                         state;
+    logic [1:0]                         mode;
+    logic [GEN_W-1:0]                   gen;
+    logic                               locked;
+    logic                               sec_wipe;
+    logic [15:0]                        cn0;
+    logic [19:0]                        last_status;
+    logic [31:0]                        cpl_count;
+    logic                               fl_valid;
+    logic [OP_W-1:0]                    fl_op;
+    logic [TAG_W-1:0]                   fl_tag;
+    phase_e                             fl_phase;
+    logic [1:0]                         fl_mode;
+    logic                               fl_sec_valid;
+    logic                               fl_handoff;
+    logic                               fl_start;      // start of a stopped channel
+    logic [15:0]                        pull_count;
+    logic [15:0]                        pull_limit;
+    logic [LEN_W-1:0]                   live_len;
+    logic [NUM_CODES-1:0][SECLEN_W-1:0] live_sec_len;
+    logic [RATE_W-1:0]                  live_rate;
+    logic                               cpl_valid;
+    cpl_t                               cpl;
+  } ctx_t;
+
+  // evaluator effect on the channel it serves
+  typedef enum logic [3:0] {
+    A_NONE,
+    A_CPL_NEW,          // complete the command just evaluated
+    A_SUPERSEDE,        // complete the command in flight as superseded
+    A_ARM,              // start, mode change or retune requested
+    A_ACQ_SENT,         // acquisition requested
+    A_ACQ_CANCEL_SENT,
+    A_RELEASED,         // release answered
+    A_FAIL_RELEASED,    // pull-in failure release answered
+    A_CANCEL_RESOLVE,   // cancel answered
+    A_RES_REJECT,
+    A_RES_FAIL,
+    A_HANDOFF
+  } action_e;
+
+  // fields of the evaluated command and its settings that an action writes into the context
+  typedef struct packed {
+    logic [OP_W-1:0]                    op;
+    logic [TAG_W-1:0]                   tag;
+    logic [3:0]                         code;
+    logic [3:0]                         reason;
+    logic [1:0]                         arm_mode;
+    logic [1:0]                         acq_mode;
+    logic                               sec_valid;
+    logic                               start;      // the channel was stopped
+    logic [15:0]                        pull_in;
+    logic [LEN_W-1:0]                   code_len;
+    logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
+    logic [RATE_W-1:0]                  code_rate;
+  } action_arg_t;
+
+  function automatic logic op_is_track(input logic [OP_W-1:0] op);
+    return op == OP_TRACK_JOINT || op == OP_TRACK_E5A || op == OP_TRACK_E5B;
+  endfunction
+
+  function automatic logic is_running(input logic [1:0] state);
+    return state == ST_PULL_IN || state == ST_TRACKING;
+  endfunction
+
 endpackage

@@ -1,0 +1,74 @@
+// Choice of the next channel for the command evaluator.
+module lao_ctl_pick
+  import lao_pkg::*;
+  import lao_ctl_pkg::*;
+#(
+    parameter int unsigned NUM_CH = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic   [NUM_CH-1:0][QCNT_W-1:0] queue_count,
+    input logic   [NUM_CH-1:0]             cpl_valid,
+    input logic   [NUM_CH-1:0]             fl_valid,
+    input phase_e [NUM_CH-1:0]             fl_phase,
+    input logic   [NUM_CH-1:0]             idle_low_seen,
+    input logic   [NUM_CH-1:0]             code_busy,
+    input logic                            advance,        // the picked command channel is visited
+
+    output logic              pick_cmd,
+    output logic [CHAN_W-1:0] pick_cmd_chan,
+    output logic              pick_fail,
+    output logic [CHAN_W-1:0] pick_fail_chan
+);
+
+  // READY CHANNELS
+  logic [NUM_CH-1:0] cmd_ready;
+  logic [NUM_CH-1:0] fail_ready;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ready
+    assign cmd_ready[c] = queue_count[c] != '0 && !cpl_valid[c] && idle_low_seen[c] &&
+                          !code_busy[c] &&
+                          !(fl_valid[c] && (fl_phase[c] == PH_ACQ_CANCEL ||
+                                            fl_phase[c] == PH_FAILING));
+    assign fail_ready[c] = fl_valid[c] && fl_phase[c] == PH_FAILING;
+  end
+
+  // ROUND ROBIN
+  // The vector is widened so that a channel number indexes it in every build.
+  logic [      CHAN_W-1:0] rr_ptr;
+  logic [MAX_CHANNELS-1:0] cmd_ready_all;
+
+  assign cmd_ready_all = MAX_CHANNELS'(cmd_ready);
+
+  always_comb begin
+    pick_cmd      = 1'b0;
+    pick_cmd_chan = '0;
+    for (int n = NUM_CH - 1; n >= 0; n--) begin
+      logic [CHAN_W:0] c;
+      c = {1'b0, rr_ptr} + (CHAN_W + 1)'(n);
+      if (c >= (CHAN_W + 1)'(NUM_CH)) c = c - (CHAN_W + 1)'(NUM_CH);
+      if (cmd_ready_all[c[CHAN_W-1:0]]) begin
+        pick_cmd = 1'b1;
+        pick_cmd_chan = c[CHAN_W-1:0];
+      end
+    end
+    pick_fail      = 1'b0;
+    pick_fail_chan = '0;
+    for (int c = NUM_CH - 1; c >= 0; c--) begin
+      if (fail_ready[c]) begin
+        pick_fail      = 1'b1;
+        pick_fail_chan = CHAN_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rr_ptr <= '0;
+    end else if (advance) begin
+      rr_ptr <= (pick_cmd_chan == CHAN_W'(NUM_CH - 1)) ? '0 : pick_cmd_chan + 1'b1;
+    end
+  end
+
+endmodule
