@@ -138,6 +138,8 @@ command can be checked for reserved bits. An access to an address that no regist
 channel page beyond the build's channel count, or to the acquisition page in a build without the
 engine, answers SLVERR; the write has no effect and the read returns 0. A read and a write accepted in
 the same cycle on the same address are ordered read first. Write strobes are honoured per byte.
+The write address and write data are taken independently, and a write counts as accepted in the
+cycle in which the later of the two is taken.
 
 Access types: RW read-write, RO read-only, W1C write one to clear, WO write-only (reads return 0),
 W1P write one for a one-cycle pulse (reads return 0).

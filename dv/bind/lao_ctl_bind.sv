@@ -35,7 +35,11 @@ bind lao_ctl lao_ctl_chk #(
     .cpl_take      (cpl_take),
     .cpl           (cpl),
     .status_pick   (u_rec.source == 3'd2),
-    .status_fits   (u_rec.fits)
+    .status_fits   (u_rec.fits),
+    .view          (view),
+    .eval_cur      (u_eval.cur),
+    .ev_state      (u_eval.ev_state),
+    .rsp_kind      (u_eval.rsp_kind)
 );
 
 bind lao_ctl lao_ctl_cov #(

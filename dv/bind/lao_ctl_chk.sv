@@ -45,7 +45,13 @@ module lao_ctl_chk
     input logic              [NUM_CH-1:0]      cpl_take,
     input lao_ctl_pkg::cpl_t [NUM_CH-1:0]      cpl,
     input logic                                status_pick,
-    input logic                                status_fits
+    input logic                                status_fits,
+
+    // EVALUATOR
+    input lao_ctl_pkg::chan_view_t [NUM_CH-1:0] view,
+    input logic                   [CHAN_W-1:0] eval_cur,
+    input lao_ctl_pkg::ev_state_e              ev_state,
+    input lao_ctl_pkg::wait_e                  rsp_kind
 );
 
   // RESET
@@ -147,8 +153,19 @@ module lao_ctl_chk
   else $error("NCO request changed before it was taken");
 
   // COMPLETIONS
+  // The evaluator itself holds a command that has left its queue while it waits to send an
+  // acquisition request or for the answer to a release.
+  logic              eval_holds;
+  logic [NUM_CH-1:0] in_flight;
+
+  assign eval_holds = ev_state == lao_ctl_pkg::EV_ACQ_REQ ||
+                      ((ev_state == lao_ctl_pkg::EV_NCO_REQ || ev_state == lao_ctl_pkg::EV_NCO_RSP) &&
+                       rsp_kind == lao_ctl_pkg::WAIT_RELEASE);
+
   for (genvar c = 0; c < NUM_CH; c++) begin : g_chan
     logic              pop_here;
+
+    assign in_flight[c] = view[c].in_flight;
     logic [       1:0] outstanding;  // commands evaluated and not yet completed
     logic              boundary;
     logic [TIME_W-1:0] boundary_time;
@@ -169,6 +186,20 @@ module lao_ctl_chk
     assert property (@(posedge clk) disable iff (!rst_n)
                      outstanding + 2'(pop_here) - 2'(cpl_hit[c]) <= 2'd1)
     else $error("channel %0d: a second command evaluated before the first completed", c);
+
+    pop_from_filled_queue:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     queue_pop && queue_pop_chan == CHAN_W'(c) |-> queue_count[c] != '0)
+    else $error("channel %0d: command taken from an empty queue", c);
+
+    open_command_held:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     outstanding != '0 |-> in_flight[c] || (eval_cur == CHAN_W'(c) && eval_holds))
+    else $error("channel %0d: command left its queue and is held nowhere", c);
+
+    in_flight_is_open:
+    assert property (@(posedge clk) disable iff (!rst_n) in_flight[c] |-> outstanding == 2'd1)
+    else $error("channel %0d: command in flight that never left a queue", c);
 
     queue_at_most_four:
     assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= 3'd4)

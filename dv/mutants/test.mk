@@ -78,3 +78,7 @@ endef
 .PHONY: eqy-rep-002
 eqy-rep-002:
 	$(call eqy_run,eqy-rep-002,lao_rep_engine,rep)
+
+.PHONY: eqy-ctl-001
+eqy-ctl-001:
+	$(call eqy_run,eqy-ctl-001,lao_ctl_pick,ctl)

@@ -80,26 +80,6 @@ module lao_ctl_eval
     output logic       [      31:0] acq_count
 );
 
-  typedef enum logic [3:0] {
-    EV_IDLE,
-    EV_ENTRY,
-    EV_CHECK,
-    EV_DECIDE,
-    EV_END,
-    EV_RES,
-    EV_NCO_REQ,
-    EV_NCO_RSP,
-    EV_ACQ_REQ,
-    EV_ACQ_CANCEL
-  } ev_state_e;
-
-  typedef enum logic [1:0] {
-    WAIT_ARM,
-    WAIT_RELEASE,
-    WAIT_FAIL,
-    WAIT_CANCEL
-  } wait_e;
-
   ctx_t      [NUM_CH-1:0] ctx;
 
   // EVALUATOR REGISTERS

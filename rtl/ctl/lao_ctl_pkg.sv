@@ -256,6 +256,27 @@ package lao_ctl_pkg;
     A_HANDOFF
   } action_e;
 
+  // EVALUATOR
+  typedef enum logic [3:0] {
+    EV_IDLE,
+    EV_ENTRY,
+    EV_CHECK,
+    EV_DECIDE,
+    EV_END,
+    EV_RES,
+    EV_NCO_REQ,
+    EV_NCO_RSP,
+    EV_ACQ_REQ,
+    EV_ACQ_CANCEL
+  } ev_state_e;
+
+  typedef enum logic [1:0] {
+    WAIT_ARM,
+    WAIT_RELEASE,
+    WAIT_FAIL,
+    WAIT_CANCEL
+  } wait_e;
+
   // fields of the evaluated command and its settings that an action writes into the context
   typedef struct packed {
     logic [OP_W-1:0]                    op;

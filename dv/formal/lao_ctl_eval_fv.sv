@@ -1,0 +1,257 @@
+// Formal harness of the command evaluator: one completion for every command taken from a queue.
+module lao_ctl_eval_fv
+  import lao_pkg::*;
+  import lao_ctl_pkg::*;
+#(
+    parameter int unsigned NUM_CH = 2
+) (
+    input logic clk,
+
+    // free inputs, chosen by the solver in every cycle
+    input logic                     reset_pick,
+    input logic                     push_valid,
+    input logic        [CHAN_W-1:0] push_chan,
+    input shadow_t     [NUM_CH-1:0] shadow,
+    input logic        [NUM_CH-1:0] event_en,
+    input cmd_t                     queue_entry,
+    input logic                     nco_req_ready,
+    input logic                     nco_rsp_valid,
+    input nco_rsp_t                 nco_rsp,
+    input logic                     nco_commit_valid,
+    input nco_commit_t              nco_commit,
+    input logic        [TIME_W-1:0] time_now,
+    input logic        [NUM_CH-1:0] code_busy,
+    input logic                     rpt_valid,
+    input report_t                  rpt,
+    input logic                     dump_fire,
+    input logic        [CHAN_W-1:0] dump_chan,
+    input logic        [ GEN_W-1:0] dump_gen,
+    input logic        [RATE_W-1:0] dump_rate,
+    input logic                     acq_req_ready,
+    input logic                     acq_cancel_ready,
+    input logic                     acq_ack_valid,
+    input logic        [CHAN_W-1:0] acq_ack_chan,
+    input logic                     acq_res_valid,
+    input acq_res_t                 acq_res,
+    input logic        [NUM_CH-1:0] cpl_take,
+    input logic                     acq_rec_take
+);
+
+  // RESET
+  logic first = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  assign rst_n = !first && !reset_pick;
+
+  // QUEUE COUNTS
+  // The register block refuses a CMD write to a full queue, and a pop of an empty queue is ignored
+  // as in the queues themselves.
+  logic [NUM_CH-1:0][QCNT_W-1:0] queue_count;
+  logic                          queue_read;
+  logic [CHAN_W-1:0]             queue_chan;
+  logic                          queue_pop;
+  logic [CHAN_W-1:0]             queue_pop_chan;
+  logic [NUM_CH-1:0]             push_here;
+  logic [NUM_CH-1:0]             pop_here;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_queue
+    assign push_here[c] = push_valid && push_chan == CHAN_W'(c);
+    assign pop_here[c]  = queue_pop && queue_pop_chan == CHAN_W'(c) && queue_count[c] != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) queue_count[c] <= '0;
+      else queue_count[c] <= queue_count[c] + QCNT_W'(push_here[c]) - QCNT_W'(pop_here[c]);
+    end
+  end
+
+  // DUT
+  logic                          nco_req_valid;
+  nco_req_t                      nco_req;
+  logic       [NUM_CH-1:0]       code_idle;
+  logic                          loop_stage_valid;
+  logic       [CHAN_W-1:0]       loop_stage_chan;
+  loop_cfg_t                     loop_stage_data;
+  logic       [NUM_CH-1:0]       loop_commit;
+  logic                          acq_req_valid;
+  acq_req_t                      acq_req;
+  logic                          acq_cancel_valid;
+  logic       [CHAN_W-1:0]       acq_cancel_chan;
+  logic       [ TAG_W-1:0]       acq_cancel_tag;
+  logic                          acq_res_ready;
+  logic       [NUM_CH-1:0]       cpl_valid;
+  cpl_t       [NUM_CH-1:0]       cpl;
+  logic                          evt_valid;
+  event_rec_t                    evt;
+  logic                          acq_rec_valid;
+  acq_res_t                      acq_rec;
+  logic       [ GEN_W-1:0]       acq_rec_gen;
+  chan_view_t [NUM_CH-1:0]       view;
+  logic                          cpl_event;
+  logic                          lock_event;
+  logic                          acq_event;
+  logic       [       4:0]       acq_queued;
+  logic       [      31:0]       acq_count;
+
+  lao_ctl_eval #(
+      .NUM_CH(NUM_CH),
+      .ACQ_EN(1'b1)
+  ) u_eval (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .shadow          (shadow),
+      .event_en        (event_en),
+      .queue_count     (queue_count),
+      .queue_read      (queue_read),
+      .queue_chan      (queue_chan),
+      .queue_entry     (queue_entry),
+      .queue_pop       (queue_pop),
+      .queue_pop_chan  (queue_pop_chan),
+      .nco_req_valid   (nco_req_valid),
+      .nco_req_ready   (nco_req_ready),
+      .nco_req         (nco_req),
+      .nco_rsp_valid   (nco_rsp_valid),
+      .nco_rsp         (nco_rsp),
+      .nco_commit_valid(nco_commit_valid),
+      .nco_commit      (nco_commit),
+      .time_now        (time_now),
+      .code_idle       (code_idle),
+      .code_busy       (code_busy),
+      .rpt_valid       (rpt_valid),
+      .rpt             (rpt),
+      .dump_fire       (dump_fire),
+      .dump_chan       (dump_chan),
+      .dump_gen        (dump_gen),
+      .dump_rate       (dump_rate),
+      .loop_stage_valid(loop_stage_valid),
+      .loop_stage_chan (loop_stage_chan),
+      .loop_stage_data (loop_stage_data),
+      .loop_commit     (loop_commit),
+      .acq_req_valid   (acq_req_valid),
+      .acq_req_ready   (acq_req_ready),
+      .acq_req         (acq_req),
+      .acq_cancel_valid(acq_cancel_valid),
+      .acq_cancel_ready(acq_cancel_ready),
+      .acq_cancel_chan (acq_cancel_chan),
+      .acq_cancel_tag  (acq_cancel_tag),
+      .acq_ack_valid   (acq_ack_valid),
+      .acq_ack_chan    (acq_ack_chan),
+      .acq_res_valid   (acq_res_valid),
+      .acq_res_ready   (acq_res_ready),
+      .acq_res         (acq_res),
+      .cpl_valid       (cpl_valid),
+      .cpl             (cpl),
+      .cpl_take        (cpl_take),
+      .evt_valid       (evt_valid),
+      .evt             (evt),
+      .acq_rec_valid   (acq_rec_valid),
+      .acq_rec         (acq_rec),
+      .acq_rec_gen     (acq_rec_gen),
+      .acq_rec_take    (acq_rec_take),
+      .view            (view),
+      .cpl_event       (cpl_event),
+      .lock_event      (lock_event),
+      .acq_event       (acq_event),
+      .acq_queued      (acq_queued),
+      .acq_count       (acq_count)
+  );
+
+  // ENVIRONMENT
+  // Channel numbers of pushes and acquisition results stay in range, and a status record is taken
+  // only while one waits, as the record writer does.
+  always_comb begin
+    if (rst_n) begin
+      assume (32'(push_chan) < NUM_CH);
+      assume (!push_valid || queue_count[push_chan] < QCNT_W'(QUEUE_DEPTH));
+      assume (32'(acq_res.chan) < NUM_CH);
+      assume ((cpl_take & ~cpl_valid) == '0);
+    end
+  end
+
+  // OPEN COMMANDS
+  // A command is open from the cycle it leaves its queue until its completion. One that is
+  // rejected leaves and completes in the same cycle.
+  logic      [NUM_CH-1:0][1:0] open;
+  logic      [NUM_CH-1:0]      cpl_hit;
+  ev_state_e                   ev_state;
+  logic      [CHAN_W-1:0]      cur;
+  logic                        waits_release;  // the evaluator holds a release of cur
+  logic                        waits_acq;      // the evaluator holds an acquire of cur
+  logic                        evaluating;     // cur's command is being checked
+
+  assign cpl_hit  = u_eval.cpl_hit;
+  assign ev_state = u_eval.ev_state;
+  assign cur      = u_eval.cur;
+  assign waits_release = (ev_state == EV_NCO_REQ || ev_state == EV_NCO_RSP) &&
+                         u_eval.rsp_kind == WAIT_RELEASE;
+  assign waits_acq = ev_state == EV_ACQ_REQ;
+  assign evaluating = ev_state == EV_ENTRY || ev_state == EV_CHECK || ev_state == EV_DECIDE;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_open
+    logic here;
+    logic in_flight;
+
+    assign here      = cur == CHAN_W'(c);
+    assign in_flight = u_eval.ctx[c].fl_valid;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) open[c] <= '0;
+      else open[c] <= open[c] + 2'(pop_here[c]) - 2'(cpl_hit[c]);
+    end
+
+    // no completion without a command, so none is produced twice
+    a_completion_has_command :
+    assert property (@(posedge clk) !rst_n || !cpl_hit[c] || open[c] + 2'(pop_here[c]) == 2'd1);
+
+    // a new command is taken only once the previous one has completed
+    a_one_open :
+    assert property (@(posedge clk) !rst_n || open[c] <= 2'd1);
+
+    // an open command is never lost: its channel holds it in flight or the evaluator holds it
+    a_open_is_held :
+    assert property (@(posedge clk)
+        !rst_n || open[c] == '0 || in_flight || (here && (waits_release || waits_acq)));
+
+    // a command in flight is open
+    a_in_flight_is_open :
+    assert property (@(posedge clk) !rst_n || !in_flight || open[c] == 2'd1);
+
+    // a command is taken only from a queue that holds one
+    a_pop_from_filled_queue :
+    assert property (@(posedge clk)
+        !rst_n || !queue_pop || queue_pop_chan != CHAN_W'(c) || queue_count[c] != '0);
+
+    // INDUCTION HELPERS
+    a_evaluated_not_open :
+    assert property (@(posedge clk) !rst_n || !here || !evaluating || open[c] == '0);
+
+    a_evaluated_not_in_flight :
+    assert property (@(posedge clk) !rst_n || !here || !evaluating || !in_flight);
+
+    a_held_not_in_flight :
+    assert property (@(posedge clk)
+        !rst_n || !here || !(waits_release || waits_acq) || !in_flight);
+
+    // REACHABILITY
+    c_superseded :
+    cover property (@(posedge clk)
+        rst_n && cpl_hit[c] && u_eval.g_chan[c].u_chan.next.cpl.code == CPL_SUPERSEDED);
+
+    c_rejected :
+    cover property (@(posedge clk)
+        rst_n && cpl_hit[c] && u_eval.g_chan[c].u_chan.next.cpl.code == CPL_REJECTED);
+
+    c_released :
+    cover property (@(posedge clk)
+        rst_n && cpl_hit[c] && u_eval.g_chan[c].u_chan.next.cpl.op == OP_RELEASE &&
+        u_eval.g_chan[c].u_chan.next.cpl.code == CPL_DONE && u_eval.action == A_RELEASED);
+  end
+
+  a_rr_in_range :
+  assert property (@(posedge clk) !rst_n || 32'(u_eval.u_pick.rr_ptr) < NUM_CH);
+
+  a_cur_in_range :
+  assert property (@(posedge clk) !rst_n || 32'(cur) < NUM_CH);
+
+endmodule
