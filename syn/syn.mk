@@ -32,6 +32,11 @@ BLOCK_PARAMS_reduced := ACQ_EN=0
 BLOCK_BUILD_reduced  := 01000361
 BLOCK_LISTS_default  := $(RTL_DIR)/builds/default.f
 
+# Control alone is laid out at one engine with a 64-word output FIFO. At the full size its RAMs,
+# synthesized as flops until the wrapper maps them onto macros, put it far past what a layout run
+# takes. Clear BLOCK_PARAMS_ctl to synthesize the full unit.
+BLOCK_PARAMS_ctl := NUM_ENGINES=1 FIFO_DEPTH=64
+
 block_top    = $(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
 block_params = $(BLOCK_PARAMS_$(1))

@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 24
 
 [engines]
 smtbmc bitwuzla

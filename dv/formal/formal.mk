@@ -3,7 +3,7 @@
 # harness reaches the states its properties are about. A failed, undecided or timed-out task fails.
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp rep_axi
+FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq ctl_eval nco_rsp rep_axi
 SBY            ?= sby
 FORMAL_TIMEOUT ?= 1200
 

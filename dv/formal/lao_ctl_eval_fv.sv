@@ -223,11 +223,21 @@ module lao_ctl_eval_fv
         !rst_n || !queue_pop || queue_pop_chan != CHAN_W'(c) || queue_count[c] != '0);
 
     // INDUCTION HELPERS
+    a_queue_at_most_four :
+    assert property (@(posedge clk) !rst_n || queue_count[c] <= QCNT_W'(QUEUE_DEPTH));
+
+    a_evaluated_is_queued :
+    assert property (@(posedge clk) !rst_n || !here || !evaluating || queue_count[c] != '0);
+
     a_evaluated_not_open :
     assert property (@(posedge clk) !rst_n || !here || !evaluating || open[c] == '0);
 
     a_evaluated_not_in_flight :
     assert property (@(posedge clk) !rst_n || !here || !evaluating || !in_flight);
+
+    a_held_is_open :
+    assert property (@(posedge clk)
+        !rst_n || !here || !(waits_release || waits_acq) || open[c] == 2'd1);
 
     a_held_not_in_flight :
     assert property (@(posedge clk)
@@ -235,17 +245,14 @@ module lao_ctl_eval_fv
 
     // REACHABILITY
     c_superseded :
-    cover property (@(posedge clk)
-        rst_n && cpl_hit[c] && u_eval.g_chan[c].u_chan.next.cpl.code == CPL_SUPERSEDED);
+    cover property (@(posedge clk) rst_n && cpl_valid[c] && cpl[c].code == CPL_SUPERSEDED);
 
     c_rejected :
-    cover property (@(posedge clk)
-        rst_n && cpl_hit[c] && u_eval.g_chan[c].u_chan.next.cpl.code == CPL_REJECTED);
+    cover property (@(posedge clk) rst_n && cpl_valid[c] && cpl[c].code == CPL_REJECTED);
 
+    // a running channel stopped through the NCO unit
     c_released :
-    cover property (@(posedge clk)
-        rst_n && cpl_hit[c] && u_eval.g_chan[c].u_chan.next.cpl.op == OP_RELEASE &&
-        u_eval.g_chan[c].u_chan.next.cpl.code == CPL_DONE && u_eval.action == A_RELEASED);
+    cover property (@(posedge clk) rst_n && here && cpl_hit[c] && u_eval.action == A_RELEASED);
   end
 
   a_rr_in_range :

@@ -6,7 +6,8 @@ module lao_ctl
     parameter int unsigned NUM_ENGINES  = 8,
     parameter bit          ACQ_EN       = 1'b1,
     parameter bit          DATA_TAPS_EN = 1'b1,
-    parameter bit          VEVL_TAPS_EN = 1'b1
+    parameter bit          VEVL_TAPS_EN = 1'b1,
+    parameter int unsigned FIFO_DEPTH   = 512    // output records, in 64-bit words
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,6 @@ module lao_ctl
 );
 
   localparam int unsigned NUM_CH = 3 * NUM_ENGINES;
-  localparam int unsigned FIFO_DEPTH = 512;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   // RESET

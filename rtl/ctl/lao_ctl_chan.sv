@@ -10,12 +10,14 @@ module lao_ctl_chan
     input logic rst_n,
 
     // EVALUATOR
-    input logic                     here,
-    input action_e                  action,
-    input action_arg_t              arg,
-    input logic        [TIME_W-1:0] time_now,
-    input logic                     queue_empty,
-    input logic                     head_read,    // the evaluator reads this channel's queue head
+    input logic here,
+    input action_e action,
+    input logic acq_req_ready,
+    input logic acq_cancel_ready,
+    input action_arg_t arg,
+    input logic [TIME_W-1:0] time_now,
+    input logic queue_empty,
+    input logic head_read,  // the evaluator reads this channel's queue head
 
     // EVENTS
     // The event structs are read in part.
@@ -55,7 +57,6 @@ module lao_ctl_chan
     y.cpl.reason  = reason;
     y.cpl.time_at = now;
     y.last_status = {reason, code, op, tag};
-    y.cpl_count   = x.cpl_count + 1'b1;
     y.fl_valid    = 1'b0;
     return y;
   endfunction
@@ -69,133 +70,164 @@ module lao_ctl_chan
     return y;
   endfunction
 
-  ctx_t next;
-  logic commit_here;
-  logic rpt_here;
+  ctx_t        next;
+  logic [31:0] cpl_count_inc;
+  logic [15:0] pull_inc;
+  logic        pull_reached;
+  logic        commit_here;
+  logic        rpt_here;
+  logic        rsp_here;
+  logic        fire;
+  logic        act;
 
-  assign commit_here = nco_commit_valid && nco_commit.chan == CHAN;
-  assign rpt_here    = rpt_valid && rpt.chan == CHAN;
+  assign commit_here   = nco_commit_valid && nco_commit.chan == CHAN;
+  assign rpt_here      = rpt_valid && rpt.chan == CHAN;
+  assign rsp_here      = nco_rsp_valid && nco_rsp.chan == CHAN;
+
+  // Counts are stepped from the registers, so that only a select waits for the events.
+  assign cpl_count_inc = ctx.cpl_count + 1'b1;
+  assign pull_inc      = ctx.pull_count + 1'b1;
+  assign pull_reached  = ctx.pull_count >= ctx.pull_limit;
+
+  // ACTION
+  always_comb begin
+    case (action)
+      A_RELEASED, A_FAIL_RELEASED, A_CANCEL_RESOLVE: fire = rsp_here;
+      A_ACQ_SENT:                                    fire = acq_req_ready;
+      A_ACQ_CANCEL_SENT:                             fire = acq_cancel_ready;
+      default:                                       fire = 1'b1;
+    endcase
+  end
+
+  assign act = here && fire;
 
   // NEXT CONTEXT
-  always_comb begin
-    next       = ctx;
-    cpl_hit    = 1'b0;
-    lock_hit   = 1'b0;
-    commit_hit = 1'b0;
+  // The context is stepped twice, with and without the evaluator's action, and the action's late
+  // answer only selects between the two.
+  function automatic void step(input logic apply, output ctx_t y, output logic hit_cpl,
+                               output logic hit_lock, output logic hit_commit);
+    logic cleared;  // the pull-in count restarts in this cycle
+    y          = ctx;
+    hit_cpl    = 1'b0;
+    hit_lock   = 1'b0;
+    hit_commit = 1'b0;
+    cleared    = 1'b0;
 
-    if (cpl_take) next.cpl_valid = 1'b0;
+    if (cpl_take) y.cpl_valid = 1'b0;
 
-    if (nco_rsp_valid && nco_rsp.chan == CHAN) next.gen = nco_rsp.gen;
+    if (rsp_here) y.gen = nco_rsp.gen;
 
     // evaluator
-    if (here) begin
+    if (apply) begin
       case (action)
         A_CPL_NEW: begin
-          next = complete(next, arg.op, arg.tag, arg.code, arg.reason, time_now);
-          cpl_hit = 1'b1;
+          y = complete(y, arg.op, arg.tag, arg.code, arg.reason, time_now);
+          hit_cpl = 1'b1;
         end
         A_SUPERSEDE: begin
-          next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
-          cpl_hit = 1'b1;
+          // A lock report in the cycle of the visit may have completed the command already.
+          if (y.fl_valid) begin
+            y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+            hit_cpl = 1'b1;
+          end
         end
         A_ARM: begin
-          next.fl_valid     = 1'b1;
-          next.fl_op        = arg.op;
-          next.fl_tag       = arg.tag;
-          next.fl_phase     = PH_ARMED;
-          next.fl_mode      = arg.arm_mode;
-          next.fl_sec_valid = arg.sec_valid;
-          next.fl_handoff   = 1'b0;
-          next.fl_start     = arg.start;
-          next.pull_count   = '0;
-          next.pull_limit   = arg.pull_in;
+          y.fl_valid     = 1'b1;
+          y.fl_op        = arg.op;
+          y.fl_tag       = arg.tag;
+          y.fl_phase     = PH_ARMED;
+          y.fl_mode      = arg.arm_mode;
+          y.fl_sec_valid = arg.sec_valid;
+          y.fl_handoff   = 1'b0;
+          y.fl_start     = arg.start;
+          y.pull_count   = '0;
+          y.pull_limit   = arg.pull_in;
+          cleared        = 1'b1;
           if (arg.start) begin
-            next.state        = ST_PULL_IN;
-            next.mode         = arg.arm_mode;
-            next.locked       = 1'b0;
-            next.sec_wipe     = 1'b0;
-            next.live_len     = arg.code_len;
-            next.live_sec_len = arg.sec_len;
-            next.live_rate    = arg.code_rate;
+            y.state        = ST_PULL_IN;
+            y.mode         = arg.arm_mode;
+            y.locked       = 1'b0;
+            y.sec_wipe     = 1'b0;
+            y.live_len     = arg.code_len;
+            y.live_sec_len = arg.sec_len;
+            y.live_rate    = arg.code_rate;
           end
         end
         A_ACQ_SENT: begin
-          next.fl_valid   = 1'b1;
-          next.fl_op      = OP_ACQUIRE;
-          next.fl_tag     = arg.tag;
-          next.fl_phase   = PH_ACQ;
-          next.fl_mode    = arg.acq_mode;
-          next.fl_handoff = 1'b0;
-          next.fl_start   = 1'b0;
-          next.pull_limit = arg.pull_in;
-          next.state      = ST_ACQUIRING;
+          y.fl_valid   = 1'b1;
+          y.fl_op      = OP_ACQUIRE;
+          y.fl_tag     = arg.tag;
+          y.fl_phase   = PH_ACQ;
+          y.fl_mode    = arg.acq_mode;
+          y.fl_handoff = 1'b0;
+          y.fl_start   = 1'b0;
+          y.pull_limit = arg.pull_in;
+          y.state      = ST_ACQUIRING;
         end
         A_ACQ_CANCEL_SENT: begin
-          next.fl_phase = PH_ACQ_CANCEL;
+          y.fl_phase = PH_ACQ_CANCEL;
         end
         A_RELEASED: begin
-          next = stop(complete(next, arg.op, arg.tag, CPL_DONE, RSN_NONE, time_now));
-          cpl_hit = 1'b1;
+          y = stop(complete(y, arg.op, arg.tag, CPL_DONE, RSN_NONE, time_now));
+          hit_cpl = 1'b1;
         end
         A_FAIL_RELEASED: begin
-          if (next.fl_valid) begin
-            next = stop(
-                complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_LOSS_OF_LOCK, time_now));
-            cpl_hit = 1'b1;
+          if (y.fl_valid) begin
+            y = stop(complete(y, y.fl_op, y.fl_tag, CPL_FAILED, RSN_LOSS_OF_LOCK, time_now));
+            hit_cpl = 1'b1;
           end
         end
         A_CANCEL_RESOLVE: begin
-          if (next.fl_valid) begin
-            if (next.fl_phase == PH_ARMED &&
+          if (y.fl_valid) begin
+            if (y.fl_phase == PH_ARMED &&
                 (nco_rsp.result == NRSP_COMMITTED || (commit_here && !nco_commit.failed))) begin
               // the armed item took effect before the cancel reached it
-              commit_hit  = 1'b1;
-              next.state  = ST_PULL_IN;
-              next.locked = 1'b0;
-              next.mode   = next.fl_mode;
-              if (next.fl_start) next.sec_wipe = next.fl_sec_valid;
-              if (next.fl_op == OP_RETUNE || next.fl_handoff) begin
-                next = complete(
-                  next,
-                  next.fl_op,
-                  next.fl_tag,
-                  CPL_DONE,
-                  RSN_NONE,
-                  commit_here ? nco_commit.time_at : nco_rsp.time_at
+              hit_commit = 1'b1;
+              y.state = ST_PULL_IN;
+              y.locked = 1'b0;
+              y.mode = y.fl_mode;
+              if (y.fl_start) y.sec_wipe = y.fl_sec_valid;
+              if (y.fl_op == OP_RETUNE || y.fl_handoff) begin
+                y = complete(
+                    y,
+                    y.fl_op,
+                    y.fl_tag,
+                    CPL_DONE,
+                    RSN_NONE,
+                    commit_here ? nco_commit.time_at : nco_rsp.time_at
                 );
               end else begin
-                next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+                y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
               end
-            end else if (next.fl_phase == PH_ARMED) begin
-              if (next.fl_start) next = stop(next);
-              next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+            end else if (y.fl_phase == PH_ARMED) begin
+              if (y.fl_start) y = stop(y);
+              y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
             end else begin
-              next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+              y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
             end
-            cpl_hit = 1'b1;
+            hit_cpl = 1'b1;
           end
         end
         A_RES_REJECT: begin
-          next = stop(complete(next, next.fl_op, next.fl_tag, CPL_REJECTED, RSN_RANGE, time_now));
-          cpl_hit = 1'b1;
+          y = stop(complete(y, y.fl_op, y.fl_tag, CPL_REJECTED, RSN_RANGE, time_now));
+          hit_cpl = 1'b1;
         end
         A_RES_FAIL: begin
-          next =
-              stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
-          cpl_hit = 1'b1;
+          y = stop(complete(y, y.fl_op, y.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
+          hit_cpl = 1'b1;
         end
         A_HANDOFF: begin
-          next.fl_phase     = PH_ARMED;
-          next.fl_handoff   = 1'b1;
-          next.fl_start     = 1'b1;
-          next.fl_sec_valid = 1'b0;
-          next.state        = ST_PULL_IN;
-          next.mode         = next.fl_mode;
-          next.locked       = 1'b0;
-          next.sec_wipe     = 1'b0;
-          next.live_len     = arg.code_len;
-          next.live_sec_len = arg.sec_len;
-          next.live_rate    = arg.code_rate;
+          y.fl_phase     = PH_ARMED;
+          y.fl_handoff   = 1'b1;
+          y.fl_start     = 1'b1;
+          y.fl_sec_valid = 1'b0;
+          y.state        = ST_PULL_IN;
+          y.mode         = y.fl_mode;
+          y.locked       = 1'b0;
+          y.sec_wipe     = 1'b0;
+          y.live_len     = arg.code_len;
+          y.live_sec_len = arg.sec_len;
+          y.live_rate    = arg.code_rate;
         end
         default: ;
       endcase
@@ -203,87 +235,123 @@ module lao_ctl_chan
 
     // commit notices
     if (commit_here) begin
-      next.gen = nco_commit.gen;
-      if (!(here && action == A_CANCEL_RESOLVE) && next.fl_valid && next.fl_phase == PH_ARMED) begin
+      y.gen = nco_commit.gen;
+      if (!(apply && action == A_CANCEL_RESOLVE) && y.fl_valid && y.fl_phase == PH_ARMED) begin
         if (nco_commit.failed) begin
-          if (next.fl_start) begin
-            next = stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_TIME_LOAD,
-                                 nco_commit.time_at));
-            cpl_hit = 1'b1;
+          if (y.fl_start) begin
+            y = stop(complete(y, y.fl_op, y.fl_tag, CPL_FAILED, RSN_TIME_LOAD, nco_commit.time_at));
+            hit_cpl = 1'b1;
           end
         end else begin
-          commit_hit  = 1'b1;
-          next.state  = ST_PULL_IN;
-          next.locked = 1'b0;
-          if (next.fl_op == OP_RETUNE || next.fl_handoff) begin
-            next = complete(next, next.fl_op, next.fl_tag, CPL_DONE, RSN_NONE, nco_commit.time_at);
-            cpl_hit = 1'b1;
+          hit_commit = 1'b1;
+          y.state = ST_PULL_IN;
+          y.locked = 1'b0;
+          if (y.fl_op == OP_RETUNE || y.fl_handoff) begin
+            y = complete(y, y.fl_op, y.fl_tag, CPL_DONE, RSN_NONE, nco_commit.time_at);
+            hit_cpl = 1'b1;
           end else begin
-            next.mode       = next.fl_mode;
-            next.fl_phase   = PH_PULL;
-            next.pull_count = '0;
-            if (next.fl_start) next.sec_wipe = next.fl_sec_valid;
+            y.mode       = y.fl_mode;
+            y.fl_phase   = PH_PULL;
+            y.pull_count = '0;
+            cleared      = 1'b1;
+            if (y.fl_start) y.sec_wipe = y.fl_sec_valid;
           end
         end
       end
     end
 
     // acquisition cancel acknowledged
-    if (ACQ_EN && acq_ack_valid && acq_ack_chan == CHAN && next.fl_valid &&
-        next.fl_phase == PH_ACQ_CANCEL) begin
-      next = stop(complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now));
-      cpl_hit = 1'b1;
+    if (ACQ_EN && acq_ack_valid && acq_ack_chan == CHAN && y.fl_valid &&
+        y.fl_phase == PH_ACQ_CANCEL) begin
+      y = stop(complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now));
+      hit_cpl = 1'b1;
     end
 
     // reports of the current generation
-    if (rpt_here && rpt.gen == next.gen && is_running(next.state)) begin
+    if (rpt_here && rpt.gen == y.gen && is_running(y.state)) begin
       case (rpt.kind)
         RPT_LOCK: begin
-          if (next.state == ST_PULL_IN) begin
-            next.state = ST_TRACKING;
-            next.locked = 1'b1;
-            lock_hit = 1'b1;
-            if (next.fl_valid && next.fl_phase == PH_PULL && op_is_track(next.fl_op)) begin
-              next = complete(next, next.fl_op, next.fl_tag, CPL_DONE, RSN_NONE, time_now);
-              cpl_hit = 1'b1;
+          if (y.state == ST_PULL_IN) begin
+            y.state  = ST_TRACKING;
+            y.locked = 1'b1;
+            hit_lock = 1'b1;
+            if (y.fl_valid && y.fl_phase == PH_PULL && op_is_track(y.fl_op)) begin
+              y = complete(y, y.fl_op, y.fl_tag, CPL_DONE, RSN_NONE, time_now);
+              hit_cpl = 1'b1;
             end
           end
         end
         RPT_LOSS: begin
-          if (next.state == ST_TRACKING) begin
-            next.state = ST_PULL_IN;
-            next.locked = 1'b0;
-            lock_hit = 1'b1;
+          if (y.state == ST_TRACKING) begin
+            y.state  = ST_PULL_IN;
+            y.locked = 1'b0;
+            hit_lock = 1'b1;
           end
         end
-        RPT_SYNC: next.sec_wipe = 1'b1;
-        RPT_CN0:  next.cn0 = rpt.value[15:0];
+        RPT_SYNC: y.sec_wipe = 1'b1;
+        RPT_CN0:  y.cn0 = rpt.value[15:0];
         default:  ;
       endcase
     end
 
     // dumps of the current generation
-    if (dump_fire && dump_chan == CHAN && dump_gen == next.gen) begin
-      next.live_rate = dump_rate;
-      if (next.fl_valid && next.fl_phase == PH_PULL && next.pull_limit != '0) begin
-        if (next.pull_count >= next.pull_limit) begin
-          next.fl_phase = PH_FAILING;
+    if (dump_fire && dump_chan == CHAN && dump_gen == y.gen) begin
+      y.live_rate = dump_rate;
+      if (y.fl_valid && y.fl_phase == PH_PULL && y.pull_limit != '0) begin
+        if (!cleared && pull_reached) begin
+          y.fl_phase = PH_FAILING;
         end else begin
-          next.pull_count = next.pull_count + 1'b1;
+          y.pull_count = cleared ? 16'd1 : pull_inc;
         end
       end
+    end
+
+    // at most one completion a cycle
+    if (hit_cpl) y.cpl_count = cpl_count_inc;
+  endfunction
+
+  ctx_t next_act;
+  ctx_t next_hold;
+  logic cpl_act;
+  logic cpl_hold;
+  logic lock_act;
+  logic lock_hold;
+  logic commit_act;
+  logic commit_hold;
+
+  always_comb begin
+    step(1'b1, next_act, cpl_act, lock_act, commit_act);
+    step(1'b0, next_hold, cpl_hold, lock_hold, commit_hold);
+    next       = act ? next_act : next_hold;
+    cpl_hit    = act ? cpl_act : cpl_hold;
+    lock_hit   = act ? lock_act : lock_hold;
+    commit_hit = act ? commit_act : commit_hold;
+  end
+
+  // REGISTERS
+  // Only the state and the registers that software reads are reset. The command in flight, the
+  // completion and the live settings are read only under fl_valid, cpl_valid or a running state.
+  always_ff @(posedge clk) begin
+    ctx <= next;
+    if (!rst_n) begin
+      ctx.state       <= ST_IDLE;
+      ctx.mode        <= '0;
+      ctx.gen         <= '0;
+      ctx.locked      <= 1'b0;
+      ctx.sec_wipe    <= 1'b0;
+      ctx.cn0         <= '0;
+      ctx.last_status <= '0;
+      ctx.cpl_count   <= '0;
+      ctx.fl_valid    <= 1'b0;
+      ctx.cpl_valid   <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ctx           <= '0;
-      ctx.state     <= ST_IDLE;
-      ctx.fl_phase  <= PH_ARMED;
       code_idle     <= 1'b1;
       idle_low_seen <= 1'b0;
     end else begin
-      ctx           <= next;
       code_idle     <= next.state == ST_IDLE && !next.fl_valid && queue_empty && !head_read;
       idle_low_seen <= !code_idle;
     end

@@ -101,17 +101,21 @@ module lao_ctl_eval
   endfunction
 
   // JOB SELECTION
-  logic                take_res;
-  logic                queue_visit;
-  logic                res_open;
-  logic   [NUM_CH-1:0] idle_low_seen;
-  logic   [NUM_CH-1:0] ctx_cpl_valid;
-  logic   [NUM_CH-1:0] ctx_fl_valid;
-  phase_e [NUM_CH-1:0] ctx_fl_phase;
-  logic                pick_cmd;
-  logic   [CHAN_W-1:0] pick_cmd_chan;
-  logic                pick_fail;
-  logic   [CHAN_W-1:0] pick_fail_chan;
+  // widened so that a channel number indexes it in every build
+  logic   [MAX_CHANNELS-1:0] code_busy_all;
+  logic                      take_res;
+  logic                      queue_visit;
+  logic                      res_open;
+  logic   [      NUM_CH-1:0] idle_low_seen;
+  logic   [      NUM_CH-1:0] ctx_cpl_valid;
+  logic   [      NUM_CH-1:0] ctx_fl_valid;
+  phase_e [      NUM_CH-1:0] ctx_fl_phase;
+  logic                      pick_cmd;
+  logic   [      CHAN_W-1:0] pick_cmd_chan;
+  logic                      pick_fail;
+  logic   [      CHAN_W-1:0] pick_fail_chan;
+
+  assign code_busy_all = MAX_CHANNELS'(code_busy);
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_flags
     assign ctx_cpl_valid[c] = ctx[c].cpl_valid;
@@ -137,11 +141,12 @@ module lao_ctl_eval
       .pick_fail_chan(pick_fail_chan)
   );
 
-  assign take_res      = ACQ_EN && res_open && acq_res_valid;
+  assign take_res = ACQ_EN && res_open && acq_res_valid;
   assign acq_res_ready = res_open;
-  assign queue_visit   = ev_state == EV_IDLE && !take_res && !pick_fail && pick_cmd;
-  assign queue_read    = queue_visit && !ctx[pick_cmd_chan].fl_valid;
-  assign queue_chan    = pick_cmd_chan;
+  assign queue_visit   = ev_state == EV_IDLE && !take_res && !pick_fail && pick_cmd &&
+                         !code_busy_all[pick_cmd_chan];
+  assign queue_read = queue_visit && !ctx[pick_cmd_chan].fl_valid;
+  assign queue_chan = pick_cmd_chan;
 
   // RANGE CHECKS
   lao_ctl_check u_check (
@@ -158,94 +163,6 @@ module lao_ctl_eval
       .out_valid   (check_valid),
       .range_ok    (range_ok)
   );
-
-  // REQUEST BUILDING
-  // The builders take whole structs and read only some of their fields.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic chan_cfg_t build_cfg(input shadow_t s, input cmd_t e, input ctx_t x,
-                                          input logic start, input logic [1:0] mode);
-    chan_cfg_t cfg;
-    cfg               = '0;
-    cfg.rep.code_len  = start ? s.code_len : x.live_len;
-    cfg.rep.sec_len   = start ? s.sec_len : x.live_sec_len;
-    cfg.rep.ratio     = s.ratio;
-    cfg.rep.off_fb    = s.off_fb;
-    cfg.rep.off_sb    = s.off_sb;
-    cfg.rep.off_vel   = s.off_vel;
-    cfg.rep.lvl_outer = s.lvl_outer;
-    cfg.rep.lvl_inner = s.lvl_inner;
-    cfg.n_int         = s.n_int;
-    cfg.sync_en       = s.sync_en;
-    cfg.data_en       = s.data_en;
-    cfg.sec_valid     = e.sec_valid;
-    cfg.sec_phase     = e.sec_phase;
-    cfg.start_time    = e.start;
-    cfg.carr_phase    = e.carr_phase;
-    cfg.carr_freq     = e.carr_freq;
-    cfg.code_chip     = e.code_chip;
-    cfg.code_frac     = e.code_frac;
-    cfg.code_rate     = e.code_rate;
-    cfg.slew          = (e.op == OP_RETUNE) ? e.slew : '0;
-    cfg.mode          = mode;
-    return cfg;
-  endfunction
-
-  function automatic loop_cfg_t build_loop(input shadow_t s, input ctx_t x, input logic start,
-                                           input logic sec_valid, input logic [1:0] mode);
-    loop_cfg_t l;
-    l.word      = s.loop;
-    l.mode      = mode;
-    l.n_int     = s.n_int;
-    l.n_ext     = s.n_ext;
-    l.sync_en   = s.sync_en;
-    l.data_en   = s.data_en;
-    l.sec_valid = sec_valid;
-    l.off_fb    = s.off_fb;
-    l.off_sb    = s.off_sb;
-    l.ratio     = s.ratio;
-    l.sec_len   = start ? s.sec_len : x.live_sec_len;
-    return l;
-  endfunction
-
-  function automatic cmd_t handoff_entry(input acq_res_t r);
-    cmd_t e;
-    e           = '0;
-    e.op        = OP_ACQUIRE;
-    e.start     = r.time_at;
-    e.carr_freq = r.carr_freq;
-    e.code_chip = r.code_chip;
-    e.code_frac = r.code_frac;
-    e.code_rate = r.code_rate;
-    return e;
-  endfunction
-
-  function automatic acq_req_t build_acq(input logic [CHAN_W-1:0] chan, input shadow_t s,
-                                         input cmd_t e);
-    acq_req_t a;
-    logic sideband;
-    sideband     = e.acq_search[26];
-    a.chan       = chan;
-    a.tag        = e.tag;
-    a.blocks_m1  = e.acq_search[1:0];
-    a.bins_m1    = e.acq_search[13:8];
-    a.tcoh_m1    = e.acq_search[17:16];
-    a.nnc_m1     = e.acq_search[22:20];
-    a.stages     = e.acq_search[25:24];
-    a.sideband   = sideband;
-    a.mode       = e.acq_search[29:28];
-    a.start_chip = e.acq_start;
-    a.carr_freq  = e.carr_freq;
-    a.bin_step   = e.acq_bin;
-    a.code_rate  = e.code_rate;
-    a.ratio      = e.acq_ratio;
-    a.sec_valid  = e.sec_valid;
-    a.sec_phase  = sideband ? e.sec_phase[CODE_BQ] : e.sec_phase[CODE_AQ];
-    a.sec_len    = sideband ? s.sec_len[CODE_BQ] : s.sec_len[CODE_AQ];
-    a.code_len   = s.code_len;
-    return a;
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // DECISION
   logic reserved;
@@ -464,7 +381,9 @@ module lao_ctl_eval
 
   // ACTIONS
   // The evaluator's effect on the current channel, applied together with the asynchronous
-  // events of the same cycle.
+  // events of the same cycle. An action that waits for an answer or a ready is planned here from
+  // registers alone, and the channel applies it in the cycle of that answer. This keeps the
+  // answer's own compare and the action decode off the input paths.
   always_comb begin
     action        = A_NONE;
     action_code   = CPL_DONE;
@@ -505,21 +424,15 @@ module lao_ctl_eval
         end
       end
       EV_NCO_RSP: begin
-        if (nco_rsp_valid && nco_rsp.chan == cur) begin
-          case (rsp_kind)
-            WAIT_FAIL:    action = A_FAIL_RELEASED;
-            WAIT_RELEASE: action = A_RELEASED;
-            WAIT_CANCEL:  action = A_CANCEL_RESOLVE;
-            default:      action = A_NONE;
-          endcase
-        end
+        case (rsp_kind)
+          WAIT_FAIL:    action = A_FAIL_RELEASED;
+          WAIT_RELEASE: action = A_RELEASED;
+          WAIT_CANCEL:  action = A_CANCEL_RESOLVE;
+          default:      action = A_NONE;
+        endcase
       end
-      EV_ACQ_REQ: begin
-        if (acq_req_ready) action = A_ACQ_SENT;
-      end
-      EV_ACQ_CANCEL: begin
-        if (acq_cancel_ready) action = A_ACQ_CANCEL_SENT;
-      end
+      EV_ACQ_REQ:    action = A_ACQ_SENT;
+      EV_ACQ_CANCEL: action = A_ACQ_CANCEL_SENT;
       default: action = A_NONE;
     endcase
   end
@@ -554,6 +467,8 @@ module lao_ctl_eval
         .rst_n           (rst_n),
         .here            (cur == CHAN_W'(c)),
         .action          (action),
+        .acq_req_ready   (acq_req_ready),
+        .acq_cancel_ready(acq_cancel_ready),
         .arg             (arg),
         .time_now        (time_now),
         .queue_empty     (queue_count[c] == '0),

@@ -23,12 +23,20 @@ module lao_ctl_pick
 );
 
   // READY CHANNELS
+  // The choice sees the code bursts of the previous cycle, which keeps the burst inputs off the
+  // path to the queue RAM. The evaluator checks the chosen channel against the current burst.
   logic [NUM_CH-1:0] cmd_ready;
   logic [NUM_CH-1:0] fail_ready;
+  logic [NUM_CH-1:0] code_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) code_busy_q <= '0;
+    else code_busy_q <= code_busy;
+  end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ready
     assign cmd_ready[c] = queue_count[c] != '0 && !cpl_valid[c] && idle_low_seen[c] &&
-                          !code_busy[c] &&
+                          !code_busy_q[c] &&
                           !(fl_valid[c] && (fl_phase[c] == PH_ACQ_CANCEL ||
                                             fl_phase[c] == PH_FAILING));
     assign fail_ready[c] = fl_valid[c] && fl_phase[c] == PH_FAILING;

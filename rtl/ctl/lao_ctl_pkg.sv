@@ -301,4 +301,92 @@ package lao_ctl_pkg;
     return state == ST_PULL_IN || state == ST_TRACKING;
   endfunction
 
+  // REQUEST BUILDING
+  // The builders take whole structs and read only some of their fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chan_cfg_t build_cfg(input shadow_t s, input cmd_t e, input ctx_t x,
+                                          input logic start, input logic [1:0] mode);
+    chan_cfg_t cfg;
+    cfg               = '0;
+    cfg.rep.code_len  = start ? s.code_len : x.live_len;
+    cfg.rep.sec_len   = start ? s.sec_len : x.live_sec_len;
+    cfg.rep.ratio     = s.ratio;
+    cfg.rep.off_fb    = s.off_fb;
+    cfg.rep.off_sb    = s.off_sb;
+    cfg.rep.off_vel   = s.off_vel;
+    cfg.rep.lvl_outer = s.lvl_outer;
+    cfg.rep.lvl_inner = s.lvl_inner;
+    cfg.n_int         = s.n_int;
+    cfg.sync_en       = s.sync_en;
+    cfg.data_en       = s.data_en;
+    cfg.sec_valid     = e.sec_valid;
+    cfg.sec_phase     = e.sec_phase;
+    cfg.start_time    = e.start;
+    cfg.carr_phase    = e.carr_phase;
+    cfg.carr_freq     = e.carr_freq;
+    cfg.code_chip     = e.code_chip;
+    cfg.code_frac     = e.code_frac;
+    cfg.code_rate     = e.code_rate;
+    cfg.slew          = (e.op == OP_RETUNE) ? e.slew : '0;
+    cfg.mode          = mode;
+    return cfg;
+  endfunction
+
+  function automatic loop_cfg_t build_loop(input shadow_t s, input ctx_t x, input logic start,
+                                           input logic sec_valid, input logic [1:0] mode);
+    loop_cfg_t l;
+    l.word      = s.loop;
+    l.mode      = mode;
+    l.n_int     = s.n_int;
+    l.n_ext     = s.n_ext;
+    l.sync_en   = s.sync_en;
+    l.data_en   = s.data_en;
+    l.sec_valid = sec_valid;
+    l.off_fb    = s.off_fb;
+    l.off_sb    = s.off_sb;
+    l.ratio     = s.ratio;
+    l.sec_len   = start ? s.sec_len : x.live_sec_len;
+    return l;
+  endfunction
+
+  function automatic cmd_t handoff_entry(input acq_res_t r);
+    cmd_t e;
+    e           = '0;
+    e.op        = OP_ACQUIRE;
+    e.start     = r.time_at;
+    e.carr_freq = r.carr_freq;
+    e.code_chip = r.code_chip;
+    e.code_frac = r.code_frac;
+    e.code_rate = r.code_rate;
+    return e;
+  endfunction
+
+  function automatic acq_req_t build_acq(input logic [CHAN_W-1:0] chan, input shadow_t s,
+                                         input cmd_t e);
+    acq_req_t a;
+    logic sideband;
+    sideband     = e.acq_search[26];
+    a.chan       = chan;
+    a.tag        = e.tag;
+    a.blocks_m1  = e.acq_search[1:0];
+    a.bins_m1    = e.acq_search[13:8];
+    a.tcoh_m1    = e.acq_search[17:16];
+    a.nnc_m1     = e.acq_search[22:20];
+    a.stages     = e.acq_search[25:24];
+    a.sideband   = sideband;
+    a.mode       = e.acq_search[29:28];
+    a.start_chip = e.acq_start;
+    a.carr_freq  = e.carr_freq;
+    a.bin_step   = e.acq_bin;
+    a.code_rate  = e.code_rate;
+    a.ratio      = e.acq_ratio;
+    a.sec_valid  = e.sec_valid;
+    a.sec_phase  = sideband ? e.sec_phase[CODE_BQ] : e.sec_phase[CODE_AQ];
+    a.sec_len    = sideband ? s.sec_len[CODE_BQ] : s.sec_len[CODE_AQ];
+    a.code_len   = s.code_len;
+    return a;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage

@@ -174,6 +174,7 @@ module lao_ctl_rec
   logic    [       IDX_W-1:0] word_index;
   logic    [       IDX_W-1:0] word_last;
   logic    [            31:0] seq;
+  logic                       seq_step;  // a record started in the last cycle
   logic                       meas_pending;
   logic    [      CHAN_W-1:0] meas_chan;
   logic    [      TIME_W-1:0] meas_time_q;
@@ -325,6 +326,7 @@ module lao_ctl_rec
       word_index   <= '0;
       word_last    <= '0;
       seq          <= '0;
+      seq_step     <= 1'b0;
       meas_pending <= 1'b0;
       meas_chan    <= '0;
       meas_rd_chan <= '0;
@@ -334,7 +336,11 @@ module lao_ctl_rec
       drop_hit     <= '0;
     end else begin
       drop_hit  <= '0;
+      seq_step  <= 1'b0;
       dump_open <= !dump_keep && (!dump_held || dump_taken);
+
+      // A record takes at least three cycles, so the count steps before the next one starts.
+      if (seq_step) seq <= seq + 1'b1;
 
       if (dump_keep) dump_held <= 1'b1;
 
@@ -350,7 +356,7 @@ module lao_ctl_rec
             if (fits) begin
               writer    <= WR_WORDS;
               word_last <= IDX_W'(source_len - 1);
-              seq       <= seq + 1'b1;
+              seq_step  <= 1'b1;
             end else begin
               case (source)
                 SRC_DUMP:   drop_hit[DROP_DUMP] <= 1'b1;
@@ -380,7 +386,7 @@ module lao_ctl_rec
             if (free >= COUNT_W'(7)) begin
               writer    <= WR_WORDS;
               word_last <= IDX_W'(6);
-              seq       <= seq + 1'b1;
+              seq_step  <= 1'b1;
             end else begin
               drop_hit[DROP_MEAS] <= 1'b1;
             end
