@@ -70,7 +70,7 @@ module lao_ctl_chan
     return y;
   endfunction
 
-  ctx_t        next;
+  ctx_t        stepped;
   logic [31:0] cpl_count_inc;
   logic [15:0] pull_inc;
   logic        pull_reached;
@@ -104,130 +104,132 @@ module lao_ctl_chan
   // NEXT CONTEXT
   // The context is stepped twice, with and without the evaluator's action, and the action's late
   // answer only selects between the two.
-  function automatic void step(input logic apply, output ctx_t y, output logic hit_cpl,
+  function automatic void step(input logic apply, output ctx_t next, output logic hit_cpl,
                                output logic hit_lock, output logic hit_commit);
     logic cleared;  // the pull-in count restarts in this cycle
-    y          = ctx;
+    next       = ctx;
     hit_cpl    = 1'b0;
     hit_lock   = 1'b0;
     hit_commit = 1'b0;
     cleared    = 1'b0;
 
-    if (cpl_take) y.cpl_valid = 1'b0;
+    if (cpl_take) next.cpl_valid = 1'b0;
 
-    if (rsp_here) y.gen = nco_rsp.gen;
+    if (rsp_here) next.gen = nco_rsp.gen;
 
     // evaluator
     if (apply) begin
       case (action)
         A_CPL_NEW: begin
-          y = complete(y, arg.op, arg.tag, arg.code, arg.reason, time_now);
+          next = complete(next, arg.op, arg.tag, arg.code, arg.reason, time_now);
           hit_cpl = 1'b1;
         end
         A_SUPERSEDE: begin
           // A lock report in the cycle of the visit may have completed the command already.
-          if (y.fl_valid) begin
-            y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+          if (next.fl_valid) begin
+            next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
             hit_cpl = 1'b1;
           end
         end
         A_ARM: begin
-          y.fl_valid     = 1'b1;
-          y.fl_op        = arg.op;
-          y.fl_tag       = arg.tag;
-          y.fl_phase     = PH_ARMED;
-          y.fl_mode      = arg.arm_mode;
-          y.fl_sec_valid = arg.sec_valid;
-          y.fl_handoff   = 1'b0;
-          y.fl_start     = arg.start;
-          y.pull_count   = '0;
-          y.pull_limit   = arg.pull_in;
-          cleared        = 1'b1;
+          next.fl_valid     = 1'b1;
+          next.fl_op        = arg.op;
+          next.fl_tag       = arg.tag;
+          next.fl_phase     = PH_ARMED;
+          next.fl_mode      = arg.arm_mode;
+          next.fl_sec_valid = arg.sec_valid;
+          next.fl_handoff   = 1'b0;
+          next.fl_start     = arg.start;
+          next.pull_count   = '0;
+          next.pull_limit   = arg.pull_in;
+          cleared           = 1'b1;
           if (arg.start) begin
-            y.state        = ST_PULL_IN;
-            y.mode         = arg.arm_mode;
-            y.locked       = 1'b0;
-            y.sec_wipe     = 1'b0;
-            y.live_len     = arg.code_len;
-            y.live_sec_len = arg.sec_len;
-            y.live_rate    = arg.code_rate;
+            next.state        = ST_PULL_IN;
+            next.mode         = arg.arm_mode;
+            next.locked       = 1'b0;
+            next.sec_wipe     = 1'b0;
+            next.live_len     = arg.code_len;
+            next.live_sec_len = arg.sec_len;
+            next.live_rate    = arg.code_rate;
           end
         end
         A_ACQ_SENT: begin
-          y.fl_valid   = 1'b1;
-          y.fl_op      = OP_ACQUIRE;
-          y.fl_tag     = arg.tag;
-          y.fl_phase   = PH_ACQ;
-          y.fl_mode    = arg.acq_mode;
-          y.fl_handoff = 1'b0;
-          y.fl_start   = 1'b0;
-          y.pull_limit = arg.pull_in;
-          y.state      = ST_ACQUIRING;
+          next.fl_valid   = 1'b1;
+          next.fl_op      = OP_ACQUIRE;
+          next.fl_tag     = arg.tag;
+          next.fl_phase   = PH_ACQ;
+          next.fl_mode    = arg.acq_mode;
+          next.fl_handoff = 1'b0;
+          next.fl_start   = 1'b0;
+          next.pull_limit = arg.pull_in;
+          next.state      = ST_ACQUIRING;
         end
         A_ACQ_CANCEL_SENT: begin
-          y.fl_phase = PH_ACQ_CANCEL;
+          next.fl_phase = PH_ACQ_CANCEL;
         end
         A_RELEASED: begin
-          y = stop(complete(y, arg.op, arg.tag, CPL_DONE, RSN_NONE, time_now));
+          next = stop(complete(next, arg.op, arg.tag, CPL_DONE, RSN_NONE, time_now));
           hit_cpl = 1'b1;
         end
         A_FAIL_RELEASED: begin
-          if (y.fl_valid) begin
-            y = stop(complete(y, y.fl_op, y.fl_tag, CPL_FAILED, RSN_LOSS_OF_LOCK, time_now));
+          if (next.fl_valid) begin
+            next = stop(
+                complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_LOSS_OF_LOCK, time_now));
             hit_cpl = 1'b1;
           end
         end
         A_CANCEL_RESOLVE: begin
-          if (y.fl_valid) begin
-            if (y.fl_phase == PH_ARMED &&
+          if (next.fl_valid) begin
+            if (next.fl_phase == PH_ARMED &&
                 (nco_rsp.result == NRSP_COMMITTED || (commit_here && !nco_commit.failed))) begin
               // the armed item took effect before the cancel reached it
-              hit_commit = 1'b1;
-              y.state = ST_PULL_IN;
-              y.locked = 1'b0;
-              y.mode = y.fl_mode;
-              if (y.fl_start) y.sec_wipe = y.fl_sec_valid;
-              if (y.fl_op == OP_RETUNE || y.fl_handoff) begin
-                y = complete(
-                    y,
-                    y.fl_op,
-                    y.fl_tag,
+              hit_commit  = 1'b1;
+              next.state  = ST_PULL_IN;
+              next.locked = 1'b0;
+              next.mode   = next.fl_mode;
+              if (next.fl_start) next.sec_wipe = next.fl_sec_valid;
+              if (next.fl_op == OP_RETUNE || next.fl_handoff) begin
+                next = complete(
+                    next,
+                    next.fl_op,
+                    next.fl_tag,
                     CPL_DONE,
                     RSN_NONE,
                     commit_here ? nco_commit.time_at : nco_rsp.time_at
                 );
               end else begin
-                y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+                next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
               end
-            end else if (y.fl_phase == PH_ARMED) begin
-              if (y.fl_start) y = stop(y);
-              y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+            end else if (next.fl_phase == PH_ARMED) begin
+              if (next.fl_start) next = stop(next);
+              next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
             end else begin
-              y = complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
+              next = complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now);
             end
             hit_cpl = 1'b1;
           end
         end
         A_RES_REJECT: begin
-          y = stop(complete(y, y.fl_op, y.fl_tag, CPL_REJECTED, RSN_RANGE, time_now));
+          next = stop(complete(next, next.fl_op, next.fl_tag, CPL_REJECTED, RSN_RANGE, time_now));
           hit_cpl = 1'b1;
         end
         A_RES_FAIL: begin
-          y = stop(complete(y, y.fl_op, y.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
+          next =
+              stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
           hit_cpl = 1'b1;
         end
         A_HANDOFF: begin
-          y.fl_phase     = PH_ARMED;
-          y.fl_handoff   = 1'b1;
-          y.fl_start     = 1'b1;
-          y.fl_sec_valid = 1'b0;
-          y.state        = ST_PULL_IN;
-          y.mode         = y.fl_mode;
-          y.locked       = 1'b0;
-          y.sec_wipe     = 1'b0;
-          y.live_len     = arg.code_len;
-          y.live_sec_len = arg.sec_len;
-          y.live_rate    = arg.code_rate;
+          next.fl_phase     = PH_ARMED;
+          next.fl_handoff   = 1'b1;
+          next.fl_start     = 1'b1;
+          next.fl_sec_valid = 1'b0;
+          next.state        = ST_PULL_IN;
+          next.mode         = next.fl_mode;
+          next.locked       = 1'b0;
+          next.sec_wipe     = 1'b0;
+          next.live_len     = arg.code_len;
+          next.live_sec_len = arg.sec_len;
+          next.live_rate    = arg.code_rate;
         end
         default: ;
       endcase
@@ -235,79 +237,82 @@ module lao_ctl_chan
 
     // commit notices
     if (commit_here) begin
-      y.gen = nco_commit.gen;
-      if (!(apply && action == A_CANCEL_RESOLVE) && y.fl_valid && y.fl_phase == PH_ARMED) begin
+      next.gen = nco_commit.gen;
+      if (!(apply && action == A_CANCEL_RESOLVE) && next.fl_valid && next.fl_phase == PH_ARMED) begin
         if (nco_commit.failed) begin
-          if (y.fl_start) begin
-            y = stop(complete(y, y.fl_op, y.fl_tag, CPL_FAILED, RSN_TIME_LOAD, nco_commit.time_at));
+          if (next.fl_start) begin
+            next = stop(
+                complete(
+                    next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_TIME_LOAD, nco_commit.time_at)
+            );
             hit_cpl = 1'b1;
           end
         end else begin
-          hit_commit = 1'b1;
-          y.state = ST_PULL_IN;
-          y.locked = 1'b0;
-          if (y.fl_op == OP_RETUNE || y.fl_handoff) begin
-            y = complete(y, y.fl_op, y.fl_tag, CPL_DONE, RSN_NONE, nco_commit.time_at);
+          hit_commit  = 1'b1;
+          next.state  = ST_PULL_IN;
+          next.locked = 1'b0;
+          if (next.fl_op == OP_RETUNE || next.fl_handoff) begin
+            next = complete(next, next.fl_op, next.fl_tag, CPL_DONE, RSN_NONE, nco_commit.time_at);
             hit_cpl = 1'b1;
           end else begin
-            y.mode       = y.fl_mode;
-            y.fl_phase   = PH_PULL;
-            y.pull_count = '0;
-            cleared      = 1'b1;
-            if (y.fl_start) y.sec_wipe = y.fl_sec_valid;
+            next.mode       = next.fl_mode;
+            next.fl_phase   = PH_PULL;
+            next.pull_count = '0;
+            cleared         = 1'b1;
+            if (next.fl_start) next.sec_wipe = next.fl_sec_valid;
           end
         end
       end
     end
 
     // acquisition cancel acknowledged
-    if (ACQ_EN && acq_ack_valid && acq_ack_chan == CHAN && y.fl_valid &&
-        y.fl_phase == PH_ACQ_CANCEL) begin
-      y = stop(complete(y, y.fl_op, y.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now));
+    if (ACQ_EN && acq_ack_valid && acq_ack_chan == CHAN && next.fl_valid &&
+        next.fl_phase == PH_ACQ_CANCEL) begin
+      next = stop(complete(next, next.fl_op, next.fl_tag, CPL_SUPERSEDED, RSN_NONE, time_now));
       hit_cpl = 1'b1;
     end
 
     // reports of the current generation
-    if (rpt_here && rpt.gen == y.gen && is_running(y.state)) begin
+    if (rpt_here && rpt.gen == next.gen && is_running(next.state)) begin
       case (rpt.kind)
         RPT_LOCK: begin
-          if (y.state == ST_PULL_IN) begin
-            y.state  = ST_TRACKING;
-            y.locked = 1'b1;
+          if (next.state == ST_PULL_IN) begin
+            next.state = ST_TRACKING;
+            next.locked = 1'b1;
             hit_lock = 1'b1;
-            if (y.fl_valid && y.fl_phase == PH_PULL && op_is_track(y.fl_op)) begin
-              y = complete(y, y.fl_op, y.fl_tag, CPL_DONE, RSN_NONE, time_now);
+            if (next.fl_valid && next.fl_phase == PH_PULL && op_is_track(next.fl_op)) begin
+              next = complete(next, next.fl_op, next.fl_tag, CPL_DONE, RSN_NONE, time_now);
               hit_cpl = 1'b1;
             end
           end
         end
         RPT_LOSS: begin
-          if (y.state == ST_TRACKING) begin
-            y.state  = ST_PULL_IN;
-            y.locked = 1'b0;
+          if (next.state == ST_TRACKING) begin
+            next.state = ST_PULL_IN;
+            next.locked = 1'b0;
             hit_lock = 1'b1;
           end
         end
-        RPT_SYNC: y.sec_wipe = 1'b1;
-        RPT_CN0:  y.cn0 = rpt.value[15:0];
+        RPT_SYNC: next.sec_wipe = 1'b1;
+        RPT_CN0:  next.cn0 = rpt.value[15:0];
         default:  ;
       endcase
     end
 
     // dumps of the current generation
-    if (dump_fire && dump_chan == CHAN && dump_gen == y.gen) begin
-      y.live_rate = dump_rate;
-      if (y.fl_valid && y.fl_phase == PH_PULL && y.pull_limit != '0) begin
+    if (dump_fire && dump_chan == CHAN && dump_gen == next.gen) begin
+      next.live_rate = dump_rate;
+      if (next.fl_valid && next.fl_phase == PH_PULL && next.pull_limit != '0) begin
         if (!cleared && pull_reached) begin
-          y.fl_phase = PH_FAILING;
+          next.fl_phase = PH_FAILING;
         end else begin
-          y.pull_count = cleared ? 16'd1 : pull_inc;
+          next.pull_count = cleared ? 16'd1 : pull_inc;
         end
       end
     end
 
     // at most one completion a cycle
-    if (hit_cpl) y.cpl_count = cpl_count_inc;
+    if (hit_cpl) next.cpl_count = cpl_count_inc;
   endfunction
 
   ctx_t next_act;
@@ -322,7 +327,7 @@ module lao_ctl_chan
   always_comb begin
     step(1'b1, next_act, cpl_act, lock_act, commit_act);
     step(1'b0, next_hold, cpl_hold, lock_hold, commit_hold);
-    next       = act ? next_act : next_hold;
+    stepped    = act ? next_act : next_hold;
     cpl_hit    = act ? cpl_act : cpl_hold;
     lock_hit   = act ? lock_act : lock_hold;
     commit_hit = act ? commit_act : commit_hold;
@@ -332,7 +337,7 @@ module lao_ctl_chan
   // Only the state and the registers that software reads are reset. The command in flight, the
   // completion and the live settings are read only under fl_valid, cpl_valid or a running state.
   always_ff @(posedge clk) begin
-    ctx <= next;
+    ctx <= stepped;
     if (!rst_n) begin
       ctx.state       <= ST_IDLE;
       ctx.mode        <= '0;
@@ -352,7 +357,7 @@ module lao_ctl_chan
       code_idle     <= 1'b1;
       idle_low_seen <= 1'b0;
     end else begin
-      code_idle     <= next.state == ST_IDLE && !next.fl_valid && queue_empty && !head_read;
+      code_idle     <= stepped.state == ST_IDLE && !stepped.fl_valid && queue_empty && !head_read;
       idle_low_seen <= !code_idle;
     end
   end
