@@ -165,17 +165,25 @@ module lao_ctl_eval
   );
 
   // DECISION
+  // The classes of the command are registered while the range checks run, which takes at least
+  // one cycle after the entry is read, so the decision starts from flops.
   logic reserved;
   logic running_q;
   logic illegal;
   logic no_engine;
+  logic is_release;
+  logic is_acquire;
 
   assign running_q = is_running(cur_ctx_q.state);
-  assign reserved  = entry_q.op < OP_ACQUIRE || entry_q.op > OP_RELEASE || entry_q.cmd_rsvd ||
-                     entry_q.flags_rsvd;
-  assign illegal   = (entry_q.op == OP_ACQUIRE && running_q) ||
-                     (entry_q.op == OP_RETUNE && !running_q);
-  assign no_engine = entry_q.op == OP_ACQUIRE && !ACQ_EN;
+
+  always_ff @(posedge clk) begin
+    reserved <= entry_q.op < OP_ACQUIRE || entry_q.op > OP_RELEASE || entry_q.cmd_rsvd ||
+                entry_q.flags_rsvd;
+    illegal <= (entry_q.op == OP_ACQUIRE && running_q) || (entry_q.op == OP_RETUNE && !running_q);
+    no_engine <= entry_q.op == OP_ACQUIRE && !ACQ_EN;
+    is_release <= entry_q.op == OP_RELEASE;
+    is_acquire <= entry_q.op == OP_ACQUIRE;
+  end
 
   // EVALUATOR
   logic      [1:0] arm_mode;
@@ -184,7 +192,7 @@ module lao_ctl_eval
   ev_state_e       ev_next;
 
   assign arm_mode = (entry_q.op == OP_RETUNE) ? cur_ctx_q.mode : track_mode(entry_q.op);
-  assign accept = !reserved && !illegal && !no_engine && entry_q.op != OP_RELEASE && range_ok;
+  assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;
   assign handoff  = cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
                     cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag &&
                     !res_q.range_err && res_q.detected;
@@ -200,8 +208,8 @@ module lao_ctl_eval
       EV_ENTRY:      ev_next = EV_CHECK;
       EV_CHECK:      if (check_valid) ev_next = EV_DECIDE;
       EV_DECIDE: begin
-        if (accept) ev_next = (entry_q.op == OP_ACQUIRE) ? EV_ACQ_REQ : EV_NCO_REQ;
-        else if (!reserved && !illegal && entry_q.op == OP_RELEASE && running_q) begin
+        if (accept) ev_next = is_acquire ? EV_ACQ_REQ : EV_NCO_REQ;
+        else if (!reserved && !illegal && is_release && running_q) begin
           ev_next = EV_NCO_REQ;
         end else begin
           ev_next = EV_IDLE;
@@ -271,7 +279,7 @@ module lao_ctl_eval
               rsp_kind         <= WAIT_ARM;
               loop_stage_valid <= 1'b1;
             end
-          end else if (!reserved && !illegal && entry_q.op == OP_RELEASE && running_q) begin
+          end else if (!reserved && !illegal && is_release && running_q) begin
             nco_req_valid <= 1'b1;
             rsp_kind      <= WAIT_RELEASE;
           end
@@ -402,13 +410,13 @@ module lao_ctl_eval
           action        = A_CPL_NEW;
           action_code   = CPL_REJECTED;
           action_reason = RSN_NO_ACQ;
-        end else if (entry_q.op == OP_RELEASE) begin
+        end else if (is_release) begin
           action = running_q ? A_NONE : A_CPL_NEW;
         end else if (!range_ok) begin
           action        = A_CPL_NEW;
           action_code   = CPL_REJECTED;
           action_reason = RSN_RANGE;
-        end else if (entry_q.op != OP_ACQUIRE) begin
+        end else if (!is_acquire) begin
           action = A_ARM;
         end
       end
