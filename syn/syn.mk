@@ -1,6 +1,7 @@
 # SYNTHESIS, LAYOUT AND EQUIVALENCE
 # Included by the top Makefile. Nothing here runs in the per-landing CI.
 include $(ROOT)/tools/flow.mk
+include $(ROOT)/syn/ram_macros.mk
 
 SYN_ROOT  := $(ROOT)/syn
 SYN_BUILD := $(BUILD)/syn
@@ -14,12 +15,12 @@ SYN_CELL_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
-SYN_MACRO_LIBS := $(ASAP7_DIR)/lib/NLDM/fakeram7_256x256.lib
+SYN_MACRO_LIBS := $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
 SYN_LIBS       := $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
 SYN_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Functional models of the cells and the macro for gate-level simulation
-GATE_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/fakeram7_256x256.v
+# Functional models of the cells, and our own models of the macros, for gate-level simulation
+GATE_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) -F $(ROOT)/dv/macros/macros.f
 
 SYN_UNITS ?= intake nco rep corr trk acq ctl
 
@@ -32,10 +33,12 @@ BLOCK_PARAMS_reduced := ACQ_EN=0
 BLOCK_BUILD_reduced  := 01000361
 BLOCK_LISTS_default  := $(RTL_DIR)/builds/default.f
 
-# Control alone is laid out at one engine with a 64-word output FIFO. At the full size its RAMs,
-# synthesized as flops until the wrapper maps them onto macros, put it far past what a layout run
-# takes. Clear BLOCK_PARAMS_ctl to synthesize the full unit.
-BLOCK_PARAMS_ctl := NUM_ENGINES=1 FIFO_DEPTH=64
+# The NCO, replica, correlator and control units exceed 40,000 cells at eight engines, so their
+# blocks are built and laid out with one engine.
+BLOCK_PARAMS_nco  := NUM_ENGINES=1
+BLOCK_PARAMS_rep  := NUM_ENGINES=1
+BLOCK_PARAMS_corr := NUM_ENGINES=1
+BLOCK_PARAMS_ctl  := NUM_ENGINES=1
 
 block_top    = $(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
@@ -50,7 +53,7 @@ synth-%:
 	@$(foreach list,$(call block_lists,$*),[ -f $(list) ] || { echo "$(list) is missing"; exit 1; };)
 	@echo "synthesis of $* ($(call block_top,$*))"
 	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_SDC))
-	@$(call syn_figures,$(SYN_BUILD)/$*) | tee $(SYN_BUILD)/$*/figures.txt
+	@$(call syn_figures,$(SYN_BUILD)/$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/$*/figures.txt
 	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
 
 # Each unit is built on its own with the top-level constraints, and its figures are collected in

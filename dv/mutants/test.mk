@@ -34,7 +34,7 @@ test-ctl-mut:
 TESTS += acq-extra
 
 ACQ_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
-                     $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
+                     $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
                      $(ROOT)/dv/unit/acq/tb_acq_extra.sv
 
 .PHONY: test-acq-extra test-acq-extra-mut
