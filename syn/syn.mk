@@ -39,7 +39,12 @@ BLOCK_PARAMS_nco  := NUM_ENGINES=1
 BLOCK_PARAMS_rep  := NUM_ENGINES=1
 BLOCK_PARAMS_corr := NUM_ENGINES=1
 
-block_top    = $(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
+# The command queue of control is a small block with a tiled RAM of six register file macros, laid
+# out alone to check that the macros place and route.
+BLOCK_TOP_cmdq   := lao_ctl_cmdq
+BLOCK_LISTS_cmdq := $(RTL_DIR)/common/common.f $(RTL_DIR)/ctl/ctl.f
+
+block_top    = $(or $(BLOCK_TOP_$(1)),$(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1)))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
 block_params = $(BLOCK_PARAMS_$(1))
 
