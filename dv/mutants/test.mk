@@ -3,7 +3,7 @@
 # rows of mutants.tsv name these targets, and run.py runs them on a mutated copy of rtl/.
 MUTANT_UNITS := nco rep corr trk acq ctl
 
-.PHONY: $(foreach u,$(MUTANT_UNITS),test-$(u)-mut)
+.PHONY: $(foreach u,$(MUTANT_UNITS),test-$(u)-mut) test-acq-wrap-mut test-acq-tracker-mut
 
 # mutant_run(NAME,SOURCES,TOP,DUT_MODULE,PASS_PATTERN)
 define mutant_run
@@ -25,13 +25,19 @@ test-trk-mut:
 	$(call mutant_run,trk-mut,$(TRK_SOURCES),tb_trk,lao_trk,^PASS)
 
 test-acq-mut:
-	$(call mutant_run,acq-mut,$(ACQ_SOURCES),tb_acq,lao_acq,^PASS)
+	$(call mutant_run,acq-mut,$(ACQ_SOURCES) +scenario=search,tb_acq,lao_acq,^PASS)
+
+test-acq-wrap-mut:
+	$(call mutant_run,acq-wrap-mut,$(ACQ_SOURCES) +scenario=wrap,tb_acq,lao_acq,^PASS)
+
+test-acq-tracker-mut:
+	$(call mutant_run,acq-tracker-mut,$(ACQ_SOURCES) +scenario=tracker,tb_acq,lao_acq,^PASS)
 
 test-ctl-mut:
 	$(call mutant_run,ctl-mut,$(CTL_SOURCES),tb,lao_ctl,^PASS)
 
 # DIRECTED TESTS FOR SURVIVORS
-TESTS += ctl-extra acq-extra
+TESTS += ctl-extra
 
 CTL_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
                      $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
@@ -51,26 +57,6 @@ test-ctl-extra:
 
 test-ctl-extra-mut:
 	$(call mutant_run,ctl-extra-mut,$(CTL_EXTRA_SOURCES),tb_ctl_extra,lao_ctl,^PASS)
-
-ACQ_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
-                     $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
-                     $(ROOT)/dv/unit/acq/tb_acq_extra.sv
-
-.PHONY: test-acq-extra test-acq-extra-mut
-test-acq-extra:
-	rm -rf $(BUILD)/acq-extra
-	$(call sim_sv_rand,$(BUILD)/acq-extra,$(ACQ_EXTRA_SOURCES),tb_acq_extra,1,lao_acq)
-	$(call sim_sv_rand,$(BUILD)/acq-extra,$(ACQ_EXTRA_SOURCES),tb_acq_extra,2,lao_acq)
-	$(call vl_cpp_build,$(BUILD)/acq-extra/vl,tb_acq_extra,--main --timing --x-assign unique \
-	  --x-initial unique $(ACQ_EXTRA_SOURCES))
-	cd $(BUILD)/acq-extra/vl && timeout $(SIM_TIMEOUT) ./Vtb_acq_extra +seed=3 +verilator+seed+3 \
-	  +verilator+rand+reset+2 2>&1 | tee run.log
-	grep -q '^PASS' $(BUILD)/acq-extra/sim_1.log
-	grep -q '^PASS' $(BUILD)/acq-extra/sim_2.log
-	grep -q '^PASS' $(BUILD)/acq-extra/vl/run.log
-
-test-acq-extra-mut:
-	$(call mutant_run,acq-extra-mut,$(ACQ_EXTRA_SOURCES),tb_acq_extra,lao_acq,^PASS)
 
 # EQUIVALENCE PROOFS
 # eqy proves one module of the mutated copy equal to the same module of rtl/, with registers paired

@@ -116,13 +116,19 @@ module tb_acq;
   // Each sample is issued in three consecutive slot cycles, with an occasional idle slot cycle
   // group to vary the sample spacing.
   int slot_phase;
+  bit slot_regular = 1'b0;  // no random idle cycles
+  longint idle_at = -1;  // receiver time before which idle_left idle cycles are inserted
+  int idle_left = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot.slot  <= '0;
       slot_phase <= 0;
     end else begin
-      if ((slot_phase == 0) && ($urandom_range(7, 0) != 0)) begin
+      if ((slot_phase == 0) && !((idle_left > 0) && (now_time == idle_at)) &&
+          (slot_regular || ($urandom_range(
+              7, 0
+          ) != 0))) begin
         make_sample(now_time);
         slot.slot.valid   <= 1'b1;
         slot.slot.slot    <= 2'd0;
@@ -136,6 +142,7 @@ module tb_acq;
         slot_phase     <= (slot_phase + 1) % 3;
       end else begin
         slot.slot.valid <= 1'b0;
+        if ((idle_left > 0) && (now_time == idle_at)) idle_left <= idle_left - 1;
       end
     end
   end
@@ -881,40 +888,222 @@ module tb_acq;
     end
   endtask
 
-  // MAIN
-  initial begin
+  // BACKWARD WRAP OF A BIN CORRECTION
+  // At 4 samples per chip every phase falls on a quarter chip. A probe search measures the span
+  // from capture 0 to capture 1, and the second search trims that span to a whole number of chips
+  // with idle cycles and picks the start chip so that capture 1 falls exactly on chip 0. The bins
+  // below the aided rate then wrap back to chip L - 1 and must step the secondary index down.
+  function automatic acq_req_t wrap_request(input int chan, input int tag);
     acq_req_t q;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    errors             = 0;
-    cycle              = 0;
-    now_time           = 0;
-    code_chan_expected = -1;
-    ready_random       = 1'b1;
-    ctl.req_valid      = 1'b0;
-    ctl.req            = '0;
-    ctl.cancel_valid   = 1'b0;
-    ctl.cancel_chan    = '0;
-    ctl.cancel_tag     = '0;
-    sig_amp            = 0.0;
-    sig_noise          = 2.0;
-    sig_rate           = 0.2;
-    sig_freq           = 0.01;
-    sig_phase          = 0.0;
-    sig_base           = 0;
-    sig_code           = CODE_AQ;
-    sig_len            = 255;
-    sig_sec            = 1'b0;
-    sig_sec_len        = 100;
-    sig_offset         = 0.0;
-    for (int k = 0; k < NUM_CODES; k++) begin
-      for (int w = 0; w < 16384; w += 32) primary[k][w+:32] = $urandom();
-      for (int w = 0; w < 128; w += 32) secondary[k][w+:32] = $urandom();
+    q           = '0;
+    q.chan      = CHAN_W'(chan);
+    q.tag       = TAG_W'(tag);
+    q.blocks_m1 = 2'd0;
+    q.bins_m1   = 6'd4;
+    q.tcoh_m1   = 2'd0;
+    q.nnc_m1    = 3'd1;
+    q.stages    = 2'd0;
+    q.sideband  = 1'b0;
+    q.code_len  = 15'd255;
+    q.code_rate = 32'h4000_0000;  // 4 samples per chip
+    q.carr_freq = 32'sd1234567;
+    q.bin_step  = 32'sd466000;  // rate_step 4000
+    q.ratio     = 8'h20;
+    q.sec_valid = 1'b1;
+    q.sec_len   = 8'd100;
+    q.sec_phase = 7'd37;
+    return q;
+  endfunction
+
+  task automatic wrap_test();
+    acq_req_t q;
+    acq_res_t res;
+    derived_t d;
+    phase_t   start;
+    longint   offer_now;
+    longint   span;
+    longint   trimmed;
+    longint   start_chip;
+    longint   corrected;
+    int       trim;
+
+    // A secondary code with one set chip in four makes a step up and a step down always give
+    // different relative signs between neighbouring primary periods.
+    for (int k = 0; k < 128; k++) secondary[CODE_AQ][k] = (k % 4 == 0);
+    slot_regular = 1'b1;
+
+    // probe
+    q = wrap_request(3, 1);
+    d = derive(q);
+    set_signal(q, 0.0, -2.0);
+    captures.delete();
+    send_request(q);
+    wait_result(q.chan, q.tag, res, offer_now);
+    if (captures.size() != 2) begin
+      fail($sformatf("probe: %0d captures", captures.size()));
+      return;
+    end
+    span = captures[1] - captures[0];
+    check_result(q, res, offer_now, 1'b0, "wrap probe");
+
+    // the search that wraps
+    trim         = int'(span % 4);
+    trimmed      = span - trim;
+    start_chip   = (d.len - (trimmed / 4) % d.len) % d.len;
+    q            = wrap_request(3, 2);
+    q.start_chip = 14'(start_chip);
+    set_signal(q, 2.0, -2.0);
+    sig_sec = 1'b1;
+    captures.delete();
+    send_request(q);
+    wait (captures.size() > 0);
+    // place the signal near delay 100 of the lowest bin, and trim the span after capture 0
+    sig_base  = captures[0];
+    sig_phase = real'(start_chip) + 25.0;
+    idle_at   = captures[0] + 4 * d.len * d.num_coh + 16;
+    idle_left = 3 * trim;
+    wait_result(q.chan, q.tag, res, offer_now);
+    sig_sec = 1'b0;
+    if (captures.size() != 2) begin
+      fail($sformatf("wrap: %0d captures", captures.size()));
+      return;
     end
 
-    repeat ($urandom_range(20, 3)) @(posedge clk);
-    rst_n = 1'b1;
-    repeat (10) @(posedge clk);
+    // fail unless capture 1 fell on chip 0, fraction 0, and the lowest bin wrapped back
+    start = real_time(q, d, captures[0], captures[1]);
+    corrected = start.chip * TWO32 + start.frac +
+        (-d.half * d.rate_step) * (captures[1] - captures[0]);
+    if ((captures[1] - captures[0] != trimmed) || (start.chip != 0) || (start.frac != 0) ||
+        (corrected >= 0))
+      fail($sformatf(
+           "wrap: span %0d (expected %0d), step 1 phase %0d + %0d, corrected %0d",
+           captures[1] - captures[0],
+           trimmed,
+           start.chip,
+           start.frac,
+           corrected
+           ));
+    check_result(q, res, offer_now, 1'b0, "wrap");
+    slot_regular = 1'b0;
+  endtask
+
+  // PEAK TRACKER ON ITS OWN
+  // A search feeds the tracker at least 256 cells, so the case of no kept cell outside the peak
+  // zone never reaches the result. Short runs of cells, most of them inside one zone, drive a
+  // second tracker directly to cover it. Its second peak reads 0 while no kept cell lies outside
+  // the zone.
+  typedef struct {
+    int value;
+    int delay;
+    int bin;
+  } cell_t;
+
+  logic                             tracker_clear;
+  logic                             tracker_valid;
+  logic [  lao_acq_pkg::CELL_W-1:0] tracker_value;
+  logic [ lao_acq_pkg::DELAY_W-1:0] tracker_delay;
+  logic [   lao_acq_pkg::BIN_W-1:0] tracker_bin;
+  logic [  lao_acq_pkg::CELL_W-1:0] tracker_peak;
+  logic [ lao_acq_pkg::DELAY_W-1:0] tracker_peak_delay;
+  logic [   lao_acq_pkg::BIN_W-1:0] tracker_peak_bin;
+  logic [  lao_acq_pkg::CELL_W-1:0] tracker_second;
+
+  lao_acq_top16 u_tracker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (tracker_clear),
+      .in_valid  (tracker_valid),
+      .in_value  (tracker_value),
+      .in_delay  (tracker_delay),
+      .in_bin    (tracker_bin),
+      .peak      (tracker_peak),
+      .peak_delay(tracker_peak_delay),
+      .peak_bin  (tracker_peak_bin),
+      .second    (tracker_second)
+  );
+
+  // kept cells in order, each new one behind every kept cell of equal or greater value
+  function automatic void tracker_insert(inout cell_t kept[$], input cell_t added);
+    int place;
+    place = 0;
+    while ((place < kept.size()) && (kept[place].value >= added.value)) place++;
+    kept.insert(place, added);
+    if (kept.size() > 16) void'(kept.pop_back());
+  endfunction
+
+  function automatic int tracker_second_model(input cell_t kept[$]);
+    for (int k = 1; k < kept.size(); k++) begin
+      int dd;
+      int db;
+      dd = (kept[k].delay > kept[0].delay) ? kept[k].delay - kept[0].delay :
+          kept[0].delay - kept[k].delay;
+      db = (kept[k].bin > kept[0].bin) ? kept[k].bin - kept[0].bin : kept[0].bin - kept[k].bin;
+      if ((dd > 2) || (db > 1)) return kept[k].value;
+    end
+    return 0;
+  endfunction
+
+  task automatic tracker_test();
+    int zone_runs;
+    zone_runs = 0;
+    for (int run = 0; run < 300; run++) begin
+      cell_t kept[$];
+      cell_t fed;
+      int    count;
+      int    base_delay;
+      int    base_bin;
+      bit    in_zone;
+      int    expected_second;
+      count      = $urandom_range(24, 1);
+      in_zone    = ($urandom_range(1, 0) == 1);
+      base_delay = $urandom_range(1019, 0);
+      base_bin   = $urandom_range(61, 0);
+      @(negedge clk);
+      tracker_clear = 1'b1;
+      @(negedge clk);
+      tracker_clear = 1'b0;
+      for (int k = 0; k < count; k++) begin
+        // a zone run stays within two delays and one bin of its first cell
+        fed.value = ($urandom_range(1, 0) == 1) ? $urandom_range(7, 0) : $urandom_range(65535, 0);
+        fed.delay = in_zone ? base_delay + $urandom_range(2, 0) : $urandom_range(1023, 0);
+        fed.bin   = in_zone ? base_bin + $urandom_range(1, 0) : $urandom_range(63, 0);
+        tracker_insert(kept, fed);
+        tracker_valid = 1'b1;
+        tracker_value = 16'(fed.value);
+        tracker_delay = 10'(fed.delay);
+        tracker_bin   = 6'(fed.bin);
+        @(negedge clk);
+        if ($urandom_range(3, 0) == 0) begin
+          tracker_valid = 1'b0;
+          @(negedge clk);
+        end
+      end
+      tracker_valid = 1'b0;
+      repeat (4) @(negedge clk);
+      expected_second = tracker_second_model(kept);
+      if (expected_second == 0) zone_runs++;
+      if ((int'(tracker_peak) != kept[0].value) || (int'(tracker_peak_delay) != kept[0].delay) ||
+          (int'(tracker_peak_bin) != kept[0].bin) || (int'(tracker_second) != expected_second))
+        fail($sformatf(
+             "tracker run %0d of %0d cells: peak %0d at %0d/%0d second %0d, model %0d at %0d/%0d second %0d",
+             run,
+             count,
+             tracker_peak,
+             tracker_peak_delay,
+             tracker_peak_bin,
+             tracker_second,
+             kept[0].value,
+             kept[0].delay,
+             kept[0].bin,
+             expected_second
+             ));
+    end
+    if (zone_runs < 20) fail($sformatf("only %0d tracker runs without a cell outside the zone", zone_runs));
+    $display("tracker: 300 runs, %0d without a cell outside the zone", zone_runs);
+  endtask
+
+  task automatic search_scenarios();
+    acq_req_t q;
 
     // range checks
     range_tests();
@@ -960,6 +1149,55 @@ module tb_acq;
     run_search(q, 1'b1, "E5a direct");
 
     cancel_tests();
+  endtask
+
+  // MAIN
+  initial begin
+    string scenario;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "search";
+    void'($urandom(seed));
+    errors             = 0;
+    cycle              = 0;
+    now_time           = 0;
+    code_chan_expected = -1;
+    ready_random       = 1'b1;
+    ctl.req_valid      = 1'b0;
+    ctl.req            = '0;
+    ctl.cancel_valid   = 1'b0;
+    ctl.cancel_chan    = '0;
+    ctl.cancel_tag     = '0;
+    tracker_clear      = 1'b0;
+    tracker_valid      = 1'b0;
+    tracker_value      = '0;
+    tracker_delay      = '0;
+    tracker_bin        = '0;
+    sig_amp            = 0.0;
+    sig_noise          = 2.0;
+    sig_rate           = 0.2;
+    sig_freq           = 0.01;
+    sig_phase          = 0.0;
+    sig_base           = 0;
+    sig_code           = CODE_AQ;
+    sig_len            = 255;
+    sig_sec            = 1'b0;
+    sig_sec_len        = 100;
+    sig_offset         = 0.0;
+    for (int k = 0; k < NUM_CODES; k++) begin
+      for (int w = 0; w < 16384; w += 32) primary[k][w+:32] = $urandom();
+      for (int w = 0; w < 128; w += 32) secondary[k][w+:32] = $urandom();
+    end
+
+    repeat ($urandom_range(20, 3)) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (10) @(posedge clk);
+
+    case (scenario)
+      "search": search_scenarios();
+      "wrap": wrap_test();
+      "tracker": tracker_test();
+      default: fail($sformatf("unknown scenario %s", scenario));
+    endcase
 
     repeat (100) @(posedge clk);
     if (errors == 0) $display("PASS");
