@@ -35,25 +35,25 @@ module lao_acq_chk
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
 
   // HANDSHAKES
-  a_res_hold :
+  a_res_held_until_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_valid && !res_ready |=> res_valid && $stable(
       res
   ));
 
-  a_code_hold :
+  a_code_req_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     code_req_valid && !code_req_ready |=> code_req_valid && $stable(
       {code_req_chan, code_req_code, code_req_sec, code_req_word}
   ));
 
-  a_reads_bound :
+  a_at_most_four_code_reads_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 5'd4);
 
-  a_ready_in_reset :
+  a_readies_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !req_ready && !cancel_ready);
 
-  a_capture_busy :
+  a_capture_only_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> busy);
 
   // LIVE REQUESTS
@@ -87,11 +87,11 @@ module lao_acq_chk
     end
   end
 
-  a_one_live :
+  a_one_live_request_per_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_ready |-> (req.chan >= CHAN_W'(NUM_CHANNELS)) || !live[req.chan]);
 
-  a_no_read_after_cancel :
+  a_no_code_read_for_cancelled_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
     code_req_valid |-> (code_req_chan >= CHAN_W'(NUM_CHANNELS)) || !cancelled[code_req_chan]);
 
@@ -115,15 +115,15 @@ module lao_acq_chk
     end
   end
 
-  a_cancel_bound :
+  a_ack_within_cancel_bound :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_open |-> cancel_age < ($bits(
       cancel_age
   ))'(CANCEL_BOUND));
 
-  a_ack_after_cancel :
+  a_ack_matches_open_cancel :
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid |-> cancel_open && (ack_chan == open_chan));
 
-  a_one_cancel :
+  a_one_cancel_open_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) cancel_open |-> !cancel_ready || ack_valid);
 
 endmodule
