@@ -26,7 +26,8 @@ module lao_acq_grid
   localparam int unsigned HIGH_W = MAG_W - LOW_W;
   localparam int unsigned SQ_W = 2 * MAG_W;
   localparam int unsigned POWER_W = SQ_W + 1;
-  localparam int unsigned DEPTH = 6;
+  localparam int unsigned DEPTH = 7;
+  localparam int unsigned SPLIT_W = SQ_W / 2;  // low half of the power sum
 
   // Delay index and stage valids travel together down the pipeline.
   logic [DEPTH-1:0] valid_pipe;
@@ -88,8 +89,21 @@ module lao_acq_grid
     square_q <= (SQ_W'(high_q) << (2 * LOW_W)) + (SQ_W'(cross_q) << (LOW_W + 1)) + SQ_W'(low_q);
   end
 
+  // The power sum is split over two cycles, low half first.
+  logic [       SPLIT_W:0] power_low;
+  logic [SQ_W-SPLIT_W-1:0] upper_i;
+  logic [SQ_W-SPLIT_W-1:0] upper_q;
+
   always_ff @(posedge clk) begin
-    power  <= POWER_W'(square_i) + POWER_W'(square_q);
+    power_low <= (SPLIT_W + 1)'(square_i[SPLIT_W-1:0]) + (SPLIT_W + 1)'(square_q[SPLIT_W-1:0]);
+    upper_i   <= square_i[SQ_W-1:SPLIT_W];
+    upper_q   <= square_q[SQ_W-1:SPLIT_W];
+  end
+
+  always_ff @(posedge clk) begin
+    power[SPLIT_W-1:0] <= power_low[SPLIT_W-1:0];
+    power[POWER_W-1:SPLIT_W] <= (POWER_W - SPLIT_W)'(upper_i) + (POWER_W - SPLIT_W)'(upper_q) +
+                                (POWER_W - SPLIT_W)'(power_low[SPLIT_W]);
     scaled <= power >> shift;
   end
 

@@ -13,48 +13,55 @@ module lao_acq_mul #(
     output logic signed [P_W-1:0] product
 );
 
-  localparam int unsigned A_LO = A_W / 2;
-  localparam int unsigned A_HI = A_W - 1 - A_LO;
-  localparam int unsigned B_LO = B_W / 2;
-  localparam int unsigned B_HI = B_W - 1 - B_LO;
   localparam int unsigned M_W = A_W + B_W - 2;  // magnitude product
+  localparam int unsigned A_MAG_W = A_W - 1;
+  localparam int unsigned B_MAG_W = B_W - 1;
+  localparam int unsigned A_PIECE = (A_MAG_W + 2) / 3;
+  localparam int unsigned B_PIECE = B_MAG_W / 2;
+  localparam int unsigned B_TOP = B_MAG_W - B_PIECE;
 
-  logic [    4:0] valid_pipe;
+  logic [        4:0] valid_pipe;
 
   // OPERAND MAGNITUDES
-  logic [A_W-2:0] a_mag;
-  logic [B_W-2:0] b_mag;
-  logic           negate_1;
+  logic [A_MAG_W-1:0] a_mag;
+  logic [B_MAG_W-1:0] b_mag;
+  logic               negate_1;
 
   always_ff @(posedge clk) begin
-    a_mag    <= (A_W - 1)'(a[A_W-1] ? -a : a);
-    b_mag    <= (B_W - 1)'(b[B_W-1] ? -b : b);
+    a_mag    <= A_MAG_W'(a[A_W-1] ? -a : a);
+    b_mag    <= B_MAG_W'(b[B_W-1] ? -b : b);
     negate_1 <= a[A_W-1] ^ b[B_W-1];
   end
 
   // PARTIAL PRODUCTS
-  logic [A_LO+B_LO-1:0] prod_ll;
-  logic [A_LO+B_HI-1:0] prod_lh;
-  logic [A_HI+B_LO-1:0] prod_hl;
-  logic [A_HI+B_HI-1:0] prod_hh;
-  logic                 negate_2;
+  // Three pieces of a times two pieces of b keep each multiply within the cycle.
+  logic [      A_PIECE-1:0] a_piece  [3];
+  logic [A_PIECE+B_TOP-1:0] prod_low [3];  // a piece x low piece of b
+  logic [A_PIECE+B_TOP-1:0] prod_high[3];  // a piece x high piece of b
+  logic                     negate_2;
+
+  assign a_piece[0] = a_mag[A_PIECE-1:0];
+  assign a_piece[1] = a_mag[2*A_PIECE-1:A_PIECE];
+  assign a_piece[2] = A_PIECE'(a_mag[A_MAG_W-1:2*A_PIECE]);
 
   always_ff @(posedge clk) begin
-    prod_ll  <= a_mag[A_LO-1:0] * b_mag[B_LO-1:0];
-    prod_lh  <= a_mag[A_LO-1:0] * b_mag[B_W-2:B_LO];
-    prod_hl  <= a_mag[A_W-2:A_LO] * b_mag[B_LO-1:0];
-    prod_hh  <= a_mag[A_W-2:A_LO] * b_mag[B_W-2:B_LO];
+    for (int k = 0; k < 3; k++) begin
+      prod_low[k]  <= (A_PIECE + B_TOP)'(a_piece[k] * b_mag[B_PIECE-1:0]);
+      prod_high[k] <= (A_PIECE + B_TOP)'(a_piece[k] * b_mag[B_MAG_W-1:B_PIECE]);
+    end
     negate_2 <= negate_1;
   end
 
-  // COLUMN SUMS
+  // ROW SUMS
   logic [M_W-1:0] sum_low;
   logic [M_W-1:0] sum_high;
   logic           negate_3;
 
   always_ff @(posedge clk) begin
-    sum_low  <= M_W'(prod_ll) + (M_W'(prod_lh) << B_LO);
-    sum_high <= (M_W'(prod_hl) << A_LO) + (M_W'(prod_hh) << (A_LO + B_LO));
+    sum_low  <= M_W'(prod_low[0]) + (M_W'(prod_low[1]) << A_PIECE) +
+                (M_W'(prod_low[2]) << (2 * A_PIECE));
+    sum_high <= M_W'(prod_high[0]) + (M_W'(prod_high[1]) << A_PIECE) +
+                (M_W'(prod_high[2]) << (2 * A_PIECE));
     negate_3 <= negate_2;
   end
 
@@ -63,7 +70,7 @@ module lao_acq_mul #(
   logic           negate_4;
 
   always_ff @(posedge clk) begin
-    magnitude <= sum_low + sum_high;
+    magnitude <= sum_low + (sum_high << B_PIECE);
     negate_4  <= negate_3;
     product   <= negate_4 ? -P_W'(magnitude) : P_W'(magnitude);
   end

@@ -85,27 +85,47 @@ module lao_acq_replay
   assign drain_request = active && (cycle >= drain_begin) && (cycle < drain_end);
 
   // REPLAY CODE NCO
+  // The chip after a carry, the chips left before the end of the code and the secondary index
+  // after a wrap are kept ready in registers, so the carry of the fraction only selects.
   logic [CHIP_W-1:0] chip;
   logic [FRAC_W-1:0] frac;
   logic [ SEC_W-1:0] sec;
   logic [  FRAC_W:0] frac_sum;
-  logic [CHIP_W-1:0] chip_next;
+  logic [CHIP_W-1:0] chip_up;
+  logic [CHIP_W-1:0] chips_left;
+  logic [CHIP_W-1:0] last_chip;
+  logic [ SEC_W-1:0] sec_up;
+
+  function automatic logic [SEC_W-1:0] sec_after(input logic [SEC_W-1:0] index,
+                                                 input logic [SECLEN_W-1:0] length);
+    return (SECLEN_W'(index) + 1'b1 == length) ? '0 : index + 1'b1;
+  endfunction
 
   assign frac_sum  = {1'b0, frac} + {1'b0, rate};
-  assign chip_next = chip + CHIP_W'(frac_sum[FRAC_W]);
+  assign last_chip = CHIP_W'(code_len - 1'b1);
 
   always_ff @(posedge clk) begin
     if (start) begin
-      chip <= start_chip;
-      frac <= start_frac;
-      sec  <= start_sec;
+      chip       <= start_chip;
+      frac       <= start_frac;
+      sec        <= start_sec;
+      chip_up    <= start_chip + 1'b1;
+      chips_left <= last_chip - start_chip;
+      sec_up     <= sec_after(start_sec, sec_len);
     end else if (code_step) begin
       frac <= frac_sum[FRAC_W-1:0];
-      if (LEN_W'(chip_next) == code_len) begin
-        chip <= '0;
-        sec  <= (SECLEN_W'(sec) + 1'b1 == sec_len) ? '0 : sec + 1'b1;
-      end else begin
-        chip <= chip_next;
+      if (frac_sum[FRAC_W]) begin
+        if (chips_left == '0) begin
+          chip       <= '0;
+          chip_up    <= CHIP_W'(1);
+          chips_left <= last_chip;
+          sec        <= sec_up;
+          sec_up     <= sec_after(sec_up, sec_len);
+        end else begin
+          chip       <= chip_up;
+          chip_up    <= chip_up + 1'b1;
+          chips_left <= chips_left - 1'b1;
+        end
       end
     end
   end
@@ -118,16 +138,17 @@ module lao_acq_replay
   logic               replica;  // chip bit, 1 stands for -1
   logic [LINE_LAST:0] line;
 
-  lao_ram_sp #(
+  lao_ram_1r1w #(
       .DEPTH(256),
       .WIDTH(64)
   ) u_code (
       .clk  (clk),
-      .en   (code_we || code_step),
+      .re   (code_step),
+      .raddr(chip[CHIP_W-1:6]),
+      .rdata(code_rdata),
       .we   (code_we),
-      .addr (code_we ? code_addr : chip[CHIP_W-1:6]),
-      .wdata(code_wdata),
-      .rdata(code_rdata)
+      .waddr(code_addr),
+      .wdata(code_wdata)
   );
 
   always_ff @(posedge clk) begin
