@@ -18,15 +18,29 @@ module lao_acq
   localparam int unsigned ENTRY_W = SEQ_W + CHAN_W;
   localparam int unsigned REQ_W = $bits(acq_req_t);
 
+  // RESET
+  // The port drives only the wrapper and the gates of the two ready outputs.
+  logic rst_n_q;
+
+  lao_reset #(
+      .STAGES(2)
+  ) u_reset (
+      .clk     (clk),
+      .rst_n_in(rst_n),
+      .rst_n   (rst_n_q)
+  );
+
   // REQUEST TABLE
   // Requests are kept per channel, and a FIFO of channel numbers keeps their arrival order. A
   // sequence number in each FIFO entry tells a cancelled entry from a later request of the
   // same channel.
   logic [           TABLE_SIZE-1:0] live;
-  logic [                TAG_W-1:0] tags                               [TABLE_SIZE];
-  logic [                SEQ_W-1:0] seqs                               [TABLE_SIZE];
+  logic [                TAG_W-1:0] tags                                          [TABLE_SIZE];
+  logic [                SEQ_W-1:0] seqs                                          [TABLE_SIZE];
   logic                             accept;
-  logic                             order_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             order_ready;  // equal to order_room
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                             order_valid;
   logic                             order_pop;
   logic [              ENTRY_W-1:0] order_head;
@@ -34,22 +48,31 @@ module lao_acq
   logic [                SEQ_W-1:0] head_seq;
   logic                             head_live;
   logic [                REQ_W-1:0] table_rdata;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(QUEUE_DEPTH+1)-1:0] order_count;  // readiness comes from in_ready
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] order_count;
+  logic                             order_room;  // registered copy of order_ready
 
   assign accept        = ctl.req_valid && ctl.req_ready;
-  assign ctl.req_ready = rst_n && order_ready;
+  assign ctl.req_ready = rst_n && order_room;
   assign head_chan     = order_head[CHAN_W-1:0];
   assign head_seq      = order_head[ENTRY_W-1:CHAN_W];
   assign head_live     = live[head_chan] && (seqs[head_chan] == head_seq);
+
+  // The room flag follows the FIFO count one cycle ahead, so it equals order_ready without a
+  // path from the FIFO to the port.
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      order_room <= 1'b1;
+    end else begin
+      order_room <= (order_count + accept - order_pop) != ($bits(order_count))'(QUEUE_DEPTH);
+    end
+  end
 
   lao_fifo #(
       .DEPTH(QUEUE_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_order (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (rst_n_q),
       .in_valid (accept),
       .in_ready (order_ready),
       .in_data  ({seqs[ctl.req.chan] + 1'b1, ctl.req.chan}),
@@ -81,6 +104,7 @@ module lao_acq
   logic     [CHAN_W-1:0] run_chan;
   logic     [ TAG_W-1:0] run_tag;
   logic                  cancel_busy;
+  logic                  cancel_free;  // registered copy of !cancel_busy && !launching
   logic                  cancel_check;
   logic     [CHAN_W-1:0] cancel_chan;
   logic     [ TAG_W-1:0] cancel_tag;
@@ -98,7 +122,7 @@ module lao_acq
   assign search_start = launching;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       launching <= 1'b0;
       live      <= '0;
       for (int c = 0; c < TABLE_SIZE; c++) seqs[c] <= '0;
@@ -122,12 +146,30 @@ module lao_acq
   end
 
   // CANCEL
-  assign ctl.cancel_ready = rst_n && !cancel_busy && !launching;
+  assign ctl.cancel_ready = rst_n && cancel_free;
   assign queued_match     = live[cancel_chan] && (tags[cancel_chan] == cancel_tag);
   assign running_match    = search_active && (run_chan == cancel_chan) && (run_tag == cancel_tag);
 
+  // The ready flag is registered from the next states of cancel_busy and launching.
+  logic cancel_busy_next;
+
+  always_comb begin
+    cancel_busy_next = cancel_busy;
+    if (ctl.cancel_valid && ctl.cancel_ready) cancel_busy_next = 1'b1;
+    if (cancel_check && !running_match) cancel_busy_next = 1'b0;
+    if (abort_wait && !search_abort && (search_aborted || !search_active)) cancel_busy_next = 1'b0;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
+      cancel_free <= 1'b1;
+    end else begin
+      cancel_free <= !cancel_busy_next && !(order_pop && head_live);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
       cancel_busy <= 1'b0;
       cancel_check <= 1'b0;
       abort_wait <= 1'b0;
@@ -178,7 +220,7 @@ module lao_acq
       .NUM_CHANNELS(SLOTS * NUM_ENGINES)
   ) u_search (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (rst_n_q),
       .start            (search_start),
       .req              (acq_req_t'(table_rdata)),
       .abort            (search_abort),
@@ -207,7 +249,7 @@ module lao_acq
   assign result_drop = cancel_busy && (cancel_chan == result.chan) && (cancel_tag == result.tag);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_q) begin
       ctl.res_valid <= 1'b0;
     end else if (result_valid && !result_drop) begin
       ctl.res_valid <= 1'b1;

@@ -92,23 +92,38 @@ module lao_acq_search
     endcase
   end
 
-  // SAMPLE TAKE
+  // SAMPLE TAP AND REAL-TIME CODE NCO
   logic              smp_take;
   smp_t              smp;
   logic [TIME_W-1:0] smp_time;
+  logic              rt_armed;
+  logic              rt_advance;
+  logic              chip_step;
+  logic [CHIP_W-1:0] rt_chip;
+  logic [FRAC_W-1:0] rt_frac;
+  logic [ SEC_W-1:0] rt_sec;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      smp_take <= 1'b0;
-    end else begin
-      smp_take <= slot.valid && (slot.slot == '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    smp      <= slot.smp;
-    smp_time <= slot.time_at;
-  end
+  lao_acq_rtnco u_rtnco (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .slot      (slot),
+      .idle      (state == S_IDLE),
+      .start     (start),
+      .start_chip(req.start_chip),
+      .start_sec (req.sec_valid ? req.sec_phase : '0),
+      .code_rate (r.code_rate),
+      .code_len  (r.code_len),
+      .sec_len   (r.sec_len),
+      .rt_armed  (rt_armed),
+      .smp_take  (smp_take),
+      .smp       (smp),
+      .smp_time  (smp_time),
+      .rt_advance(rt_advance),
+      .chip_step (chip_step),
+      .rt_chip   (rt_chip),
+      .rt_frac   (rt_frac),
+      .rt_sec    (rt_sec)
+  );
 
   // MULTIPLIER
   logic                  mul_go;
@@ -129,45 +144,6 @@ module lao_acq_search
       .out_valid(mul_done),
       .product  (product)
   );
-
-  // REAL-TIME CODE NCO
-  // It loads on the first sample of the first capture and runs until the handoff phase is taken.
-  logic              rt_run;
-  logic              rt_armed;
-  logic [CHIP_W-1:0] rt_chip;
-  logic [FRAC_W-1:0] rt_frac;
-  logic [ SEC_W-1:0] rt_sec;
-  logic [  FRAC_W:0] rt_sum;
-  logic              rt_advance;
-
-  assign rt_sum     = {1'b0, rt_frac} + {1'b0, r.code_rate};
-  assign rt_advance = smp_take && (rt_run || rt_armed);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || (state == S_IDLE)) begin
-      rt_run <= 1'b0;
-    end else if (rt_advance) begin
-      rt_run <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      rt_chip <= req.start_chip;
-      rt_frac <= '0;
-      rt_sec  <= req.sec_valid ? req.sec_phase : '0;
-    end else if (rt_advance) begin
-      rt_frac <= rt_sum[FRAC_W-1:0];
-      if (rt_sum[FRAC_W]) begin
-        if (LEN_W'(rt_chip) + 1'b1 == r.code_len) begin
-          rt_chip <= '0;
-          rt_sec  <= (SECLEN_W'(rt_sec) + 1'b1 == r.sec_len) ? '0 : rt_sec + 1'b1;
-        end else begin
-          rt_chip <= rt_chip + 1'b1;
-        end
-      end
-    end
-  end
 
   // DERIVED VALUES
   logic signed [CARR_W-1:0] rate_step;
@@ -199,38 +175,18 @@ module lao_acq_search
   end
 
   // RANGE CHECKS
-  logic [RATE_W+1:0] rate_limit;  // R + A, 34 bits
-  logic [RATE_W+3:0] rate_limit_dec;  // (R + A) x 2^D
-  logic [RATE_W+5:0] window;  // J x (R + A) x 2^D
-  logic [       9:0] range_fail;
-  logic              range_error;
+  logic range_error;
 
-  always_ff @(posedge clk) begin
-    rate_limit     <= (RATE_W + 2)'(r.code_rate) + (RATE_W + 2)'(rate_span);
-    rate_limit_dec <= (RATE_W + 4)'(rate_limit) << r.stages;
-    case (r.blocks_m1)
-      2'd0: window <= (RATE_W + 6)'(rate_limit_dec);
-      2'd1: window <= (RATE_W + 6)'(rate_limit_dec) << 1;
-      2'd2: window <= ((RATE_W + 6)'(rate_limit_dec) << 1) + (RATE_W + 6)'(rate_limit_dec);
-      default: window <= (RATE_W + 6)'(rate_limit_dec) << 2;
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    range_fail[0] <= (r.code_len == '0) || (r.code_len > LEN_W'(16384));
-    range_fail[1] <= LEN_W'(r.start_chip) >= r.code_len;
-    range_fail[2] <= r.sec_valid && ((r.sec_len == '0) || (r.sec_len > SECLEN_W'(128)) ||
-                                     (SECLEN_W'(r.sec_phase) >= r.sec_len));
-    range_fail[3] <= (r.stages == 2'd3) || (r.mode == 2'd3);
-    range_fail[4] <= rate_span >= (RATE_W + 1)'(r.code_rate);
-    range_fail[5] <= rate_limit_dec >= (RATE_W + 4)'(64'd1 << 31);
-    range_fail[6] <= {3'd0, chip_limit, 32'd0} > snap_capacity;
-    range_fail[7] <= (47'({window, 8'd0}) > {r.code_len, 32'd0});
-    range_fail[9] <= r.chan >= CHAN_W'(NUM_CHANNELS);
-    range_fail[8] <= (RATE_W + 1)'(rate_span) >= ((RATE_W + 1)'(r.code_len) << 5);
-  end
-
-  assign range_error = |range_fail;
+  lao_acq_check #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_check (
+      .clk          (clk),
+      .r            (r),
+      .rate_span    (rate_span),
+      .chip_limit   (chip_limit),
+      .snap_capacity(snap_capacity),
+      .range_error  (range_error)
+  );
 
   // SEARCH POSITION
   logic [          2:0] step;
@@ -298,126 +254,61 @@ module lao_acq_search
   end
 
   // DATAPATH
-  logic                          front_arm;
-  logic                          front_done;
-  logic        [     NDEC_W-1:0] front_samples;
-  logic                          snap_we;
-  logic        [SNAP_ADDR_W-1:0] snap_waddr;
-  logic        [          255:0] snap_wdata;
-  logic                          snap_re;
-  logic        [SNAP_ADDR_W-1:0] snap_raddr;
-  logic        [          255:0] snap_rdata;
-  logic                          pass_start;
-  logic                          replay_done;
-  logic                          drain_valid;
-  logic signed [      SUM_W-1:0] drain_i;
-  logic signed [      SUM_W-1:0] drain_q;
-  logic                          grid_busy;
-  logic                          cell_valid;
-  logic        [     CELL_W-1:0] cell_value;
-  logic        [    DELAY_W-1:0] cell_delay;
-  logic        [      BIN_W-1:0] cell_bin;
-  logic        [     CELL_W-1:0] peak;
-  logic        [    DELAY_W-1:0] peak_delay;
-  logic        [      BIN_W-1:0] peak_bin;
-  logic        [     CELL_W-1:0] second;
-  logic                          abort_path;
+  logic               front_arm;
+  logic               front_done;
+  logic [ NDEC_W-1:0] front_samples;
+  logic               pass_start;
+  logic               replay_done;
+  logic               grid_busy;
+  logic               cell_valid;
+  logic [ CELL_W-1:0] peak;
+  logic [DELAY_W-1:0] peak_delay;
+  logic [  BIN_W-1:0] peak_bin;
+  logic [ CELL_W-1:0] second;
 
-  assign abort_path = abort || (state == S_IDLE);
-
-  lao_acq_front u_front (
+  lao_acq_pipe u_pipe (
       .clk          (clk),
       .rst_n        (rst_n),
-      .arm          (front_arm),
-      .abort        (abort_path),
-      .mix_word     (mix_word),
+      .abort        (abort || (state == S_IDLE)),
+      .code_len     (r.code_len),
+      .sec_len      (r.sec_len),
+      .sec_valid    (r.sec_valid),
       .stages       (r.stages),
+      .code_we      (code_we),
+      .code_addr    (load_answered[7:0]),
+      .sec_we       (sec_we),
+      .sec_half     (load_answered != load_primary),
+      .code_wdata   (code_rsp_data),
+      .front_arm    (front_arm),
+      .mix_word     (mix_word),
       .chip_limit   (chip_limit),
       .smp_take     (smp_take),
       .smp          (smp),
       .smp_time     (smp_time),
-      .chip_step    (rt_sum[FRAC_W]),
+      .chip_step    (chip_step),
       .capture_start(capture_start),
       .capture_time (capture_time),
-      .done         (front_done),
-      .num_samples  (front_samples),
-      .snap_we      (snap_we),
-      .snap_addr    (snap_waddr),
-      .snap_wdata   (snap_wdata)
-  );
-
-  lao_acq_snap u_snap (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .we   (snap_we),
-      .waddr(snap_waddr),
-      .wdata(snap_wdata),
-      .re   (snap_re),
-      .raddr(snap_raddr),
-      .rdata(snap_rdata)
-  );
-
-  lao_acq_replay u_replay (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .abort      (abort_path),
-      .start      (pass_start),
-      .start_chip (ph_chip[CHIP_W-1:0]),
-      .start_frac (ph_frac),
-      .start_sec  (ph_sec),
-      .rate       (rate_dec),
-      .bin_word   (bin_word),
-      .num_samples(num_samples),
-      .code_len   (r.code_len),
-      .sec_len    (r.sec_len),
-      .sec_valid  (r.sec_valid),
-      .code_we    (code_we),
-      .code_addr  (load_answered[7:0]),
-      .code_wdata (code_rsp_data),
-      .sec_we     (sec_we),
-      .sec_half   (load_answered != load_primary),
-      .sec_wdata  (code_rsp_data),
-      .snap_re    (snap_re),
-      .snap_raddr (snap_raddr),
-      .snap_rdata (snap_rdata),
-      .drain_valid(drain_valid),
-      .drain_i    (drain_i),
-      .drain_q    (drain_q),
-      .done       (replay_done)
-  );
-
-  lao_acq_grid u_grid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .abort     (abort_path),
-      .pass_start(pass_start),
-      .bin       (bin),
-      .block     (block),
-      .first_step(step == '0),
-      .final_step(last_step),
-      .shift     (sum_shift),
-      .in_valid  (drain_valid),
-      .in_i      (drain_i),
-      .in_q      (drain_q),
-      .busy      (grid_busy),
-      .cell_valid(cell_valid),
-      .cell_value(cell_value),
-      .cell_delay(cell_delay),
-      .cell_bin  (cell_bin)
-  );
-
-  lao_acq_top16 u_top16 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .clear     (front_arm),
-      .in_valid  (cell_valid),
-      .in_value  (cell_value),
-      .in_delay  (cell_delay),
-      .in_bin    (cell_bin),
-      .peak      (peak),
-      .peak_delay(peak_delay),
-      .peak_bin  (peak_bin),
-      .second    (second)
+      .front_done   (front_done),
+      .front_samples(front_samples),
+      .pass_start   (pass_start),
+      .start_chip   (ph_chip[CHIP_W-1:0]),
+      .start_frac   (ph_frac),
+      .start_sec    (ph_sec),
+      .rate_dec     (rate_dec),
+      .bin_word     (bin_word),
+      .num_samples  (num_samples),
+      .bin          (bin),
+      .block        (block),
+      .first_step   (step == '0),
+      .final_step   (last_step),
+      .shift        (sum_shift),
+      .replay_done  (replay_done),
+      .grid_busy    (grid_busy),
+      .cell_valid   (cell_valid),
+      .peak         (peak),
+      .peak_delay   (peak_delay),
+      .peak_bin     (peak_bin),
+      .second       (second)
   );
 
   function automatic logic [SHIFT_W-1:0] bit_length(input logic [NDEC_W-1:0] value);
@@ -441,11 +332,11 @@ module lao_acq_search
   logic        [       2:0] handoff_term;
 
   assign peak_offset = $signed({1'b0, peak_bin}) - $signed({1'b0, half_bins});
-  assign active      = (state != S_IDLE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state         <= S_IDLE;
+      active        <= 1'b0;
       after_mul     <= S_IDLE;
       after_phase   <= S_IDLE;
       mul_go        <= 1'b0;
@@ -471,7 +362,10 @@ module lao_acq_search
         case (state)
           S_IDLE: begin
             wait_count <= '0;
-            if (start) state <= S_CHECK_RATE;
+            if (start) begin
+              state  <= S_CHECK_RATE;
+              active <= 1'b1;
+            end
           end
 
           S_MUL_WAIT: begin
@@ -702,16 +596,21 @@ module lao_acq_search
           S_RESULT: begin
             result_valid <= 1'b1;
             state        <= S_IDLE;
+            active       <= 1'b0;
           end
 
           S_ABORT: begin
             if (reads_outstanding == '0) begin
               aborted <= 1'b1;
               state   <= S_IDLE;
+              active  <= 1'b0;
             end
           end
 
-          default: state <= S_IDLE;
+          default: begin
+            state  <= S_IDLE;
+            active <= 1'b0;
+          end
         endcase
       end
     end
