@@ -46,7 +46,6 @@ module lao_acq_front
       state         <= CAP_IDLE;
       chips         <= '0;
       flush_count   <= '0;
-      theta         <= '0;
       capture_start <= 1'b0;
       done          <= 1'b0;
     end else begin
@@ -60,14 +59,12 @@ module lao_acq_front
           if (smp_take) begin
             state <= CAP_RUN;
             chips <= 17'(chip_step);
-            theta <= mix_word;
           end
         end
         CAP_RUN: begin
           if (smp_take) begin
             if (take) begin
               chips <= chips + 17'(chip_step);
-              theta <= theta + mix_word;
             end else begin
               state       <= CAP_FLUSH;
               flush_count <= '0;
@@ -87,6 +84,12 @@ module lao_acq_front
 
   always_ff @(posedge clk) begin
     if (first) capture_time <= smp_time;
+  end
+
+  // The mixer phase is loaded on the first sample, so it needs no reset.
+  always_ff @(posedge clk) begin
+    if (first) theta <= mix_word;
+    else if (take) theta <= theta + mix_word;
   end
 
   // MIXER

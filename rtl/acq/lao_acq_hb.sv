@@ -34,12 +34,19 @@ module lao_acq_hb #(
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       odd <= 1'b0;
+    end else if (in_valid) begin
+      odd <= !odd;
+    end
+  end
+
+  // The history is cleared at the start of every capture, not by reset.
+  always_ff @(posedge clk) begin
+    if (clear) begin
       for (int k = 0; k < 6; k++) begin
         history_i[k] <= '0;
         history_q[k] <= '0;
       end
     end else if (in_valid) begin
-      odd          <= !odd;
       history_i[0] <= in_i;
       history_q[0] <= in_q;
       for (int k = 1; k < 6; k++) begin

@@ -1,4 +1,4 @@
-// Pipelined signed multiplier for the search arithmetic, five cycles from operands to product.
+// Pipelined signed multiplier for the search arithmetic, six cycles from operands to product.
 module lao_acq_mul #(
     parameter  int unsigned A_W = 35,
     parameter  int unsigned B_W = 29,
@@ -20,7 +20,10 @@ module lao_acq_mul #(
   localparam int unsigned B_PIECE = B_MAG_W / 2;
   localparam int unsigned B_TOP = B_MAG_W - B_PIECE;
 
-  logic [        4:0] valid_pipe;
+  localparam int unsigned SPLIT_W = M_W / 2;  // low half of the final sum
+  localparam int unsigned DEPTH = 6;
+
+  logic [  DEPTH-1:0] valid_pipe;
 
   // OPERAND MAGNITUDES
   logic [A_MAG_W-1:0] a_mag;
@@ -65,24 +68,40 @@ module lao_acq_mul #(
     negate_3 <= negate_2;
   end
 
-  // FINAL SUM AND SIGN
-  logic [M_W-1:0] magnitude;
-  logic           negate_4;
+  // FINAL SUM, LOW HALF FIRST
+  logic [        M_W-1:0] sum_shifted;
+  logic [      SPLIT_W:0] magnitude_low;
+  logic [M_W-SPLIT_W-1:0] upper_low;
+  logic [M_W-SPLIT_W-1:0] upper_high;
+  logic [        M_W-1:0] magnitude;
+  logic                   negate_4;
+  logic                   negate_5;
+
+  assign sum_shifted = sum_high << B_PIECE;
 
   always_ff @(posedge clk) begin
-    magnitude <= sum_low + (sum_high << B_PIECE);
-    negate_4  <= negate_3;
-    product   <= negate_4 ? -P_W'(magnitude) : P_W'(magnitude);
+    magnitude_low <= (SPLIT_W + 1)'(sum_low[SPLIT_W-1:0]) + (SPLIT_W + 1)'(sum_shifted[SPLIT_W-1:0]);
+    upper_low <= sum_low[M_W-1:SPLIT_W];
+    upper_high <= sum_shifted[M_W-1:SPLIT_W];
+    negate_4 <= negate_3;
+  end
+
+  // SIGN
+  always_ff @(posedge clk) begin
+    magnitude[SPLIT_W-1:0] <= magnitude_low[SPLIT_W-1:0];
+    magnitude[M_W-1:SPLIT_W] <= upper_low + upper_high + (M_W - SPLIT_W)'(magnitude_low[SPLIT_W]);
+    negate_5 <= negate_4;
+    product <= negate_5 ? -P_W'(magnitude) : P_W'(magnitude);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_pipe <= '0;
     end else begin
-      valid_pipe <= {valid_pipe[3:0], in_valid};
+      valid_pipe <= {valid_pipe[DEPTH-2:0], in_valid};
     end
   end
 
-  assign out_valid = valid_pipe[4];
+  assign out_valid = valid_pipe[DEPTH-1];
 
 endmodule

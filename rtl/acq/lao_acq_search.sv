@@ -59,6 +59,7 @@ module lao_acq_search
     S_HANDOFF_BIN,
     S_HANDOFF_PHASE,
     S_PH_ADD,
+    S_PH_CARRY,
     S_PH_WRAP,
     S_RESULT,
     S_ABORT
@@ -206,7 +207,8 @@ module lao_acq_search
   // PHASE CORRECTION
   // One signed correction is added to the phase and followed by a single wrap at L.
   logic signed [  PH_W-1:0] correction;
-  logic signed [  PH_W-1:0] phase_sum;
+  logic        [  FRAC_W:0] frac_sum;
+  logic                     ph_carry;
   logic signed [CHIP_W+1:0] ph_chip;
   logic        [FRAC_W-1:0] ph_frac;
   logic        [ SEC_W-1:0] ph_sec;
@@ -214,7 +216,8 @@ module lao_acq_search
   logic        [FRAC_W-1:0] bin_frac;
   logic        [ SEC_W-1:0] bin_sec;
 
-  assign phase_sum = $signed({2'b0, ph_chip[CHIP_W-1:0], ph_frac}) + correction;
+  // The fraction is added first and the chip with the carry in the next cycle.
+  assign frac_sum = {1'b0, ph_frac} + {1'b0, correction[FRAC_W-1:0]};
 
   function automatic logic [SEC_W-1:0] sec_step(input logic [SEC_W-1:0] sec, input logic up,
                                                 input logic [SECLEN_W-1:0] len, input logic valid);
@@ -234,12 +237,6 @@ module lao_acq_search
   assign load_primary = 9'((r.code_len - 1'b1) >> 6) + 9'd1;
   assign load_total = load_primary + (r.sec_valid ? 9'((r.sec_len - 1'b1) >> 6) + 9'd1 : 9'd0);
   assign reads_outstanding = (MAX_READS + 1)'(load_issued - load_answered);
-  assign code_req_valid    = (state == S_LOAD) && (load_issued < load_total) &&
-                             (reads_outstanding < (MAX_READS + 1)'(MAX_READS));
-  assign code_req_chan = r.chan;
-  assign code_req_code = upper_sideband ? 2'(CODE_BQ) : 2'(CODE_AQ);
-  assign code_req_sec = load_issued >= load_primary;
-  assign code_req_word = code_req_sec ? 8'(load_issued - load_primary) : load_issued[7:0];
   assign code_we = code_rsp_valid && (state != S_ABORT) && (load_answered < load_primary);
   assign sec_we = code_rsp_valid && (state != S_ABORT) && (load_answered >= load_primary);
 
@@ -251,6 +248,35 @@ module lao_acq_search
       if (code_req_valid && code_req_ready) load_issued <= load_issued + 1'b1;
       if (code_rsp_valid) load_answered <= load_answered + 1'b1;
     end
+  end
+
+  // The request port is registered. A held request stays until it is taken, and the next one is
+  // formed from the counts as they will be after this cycle.
+  logic [8:0] issued_next;
+  logic [8:0] answered_next;
+  logic       request_next;
+
+  assign issued_next = load_issued + 9'(code_req_valid && code_req_ready);
+  assign answered_next = load_answered + 9'(code_rsp_valid);
+  assign request_next  = (state == S_LOAD) && !abort && (issued_next < load_total) &&
+                         (issued_next - answered_next < 9'(MAX_READS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || abort) begin
+      code_req_valid <= 1'b0;
+    end else if (!code_req_valid || code_req_ready) begin
+      code_req_valid <= request_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!code_req_valid || code_req_ready) begin
+      code_req_sec <= issued_next >= load_primary;
+      code_req_word <= (issued_next >= load_primary) ? 8'(issued_next - load_primary) :
+                                                       issued_next[7:0];
+    end
+    code_req_chan <= r.chan;
+    code_req_code <= upper_sideband ? 2'(CODE_BQ) : 2'(CODE_AQ);
   end
 
   // DATAPATH
@@ -578,9 +604,15 @@ module lao_acq_search
           end
 
           S_PH_ADD: begin
-            ph_chip <= phase_sum[PH_W-1:FRAC_W];
-            ph_frac <= phase_sum[FRAC_W-1:0];
-            state   <= S_PH_WRAP;
+            ph_frac  <= frac_sum[FRAC_W-1:0];
+            ph_carry <= frac_sum[FRAC_W];
+            state    <= S_PH_CARRY;
+          end
+          S_PH_CARRY: begin
+            ph_chip <= $signed(
+                {2'b0, ph_chip[CHIP_W-1:0]}
+            ) + correction[PH_W-1:FRAC_W] + (CHIP_W + 2)'(ph_carry);
+            state <= S_PH_WRAP;
           end
           S_PH_WRAP: begin
             if (ph_chip >= $signed({1'b0, r.code_len})) begin
