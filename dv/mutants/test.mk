@@ -40,7 +40,7 @@ test-ctl-mut:
 TESTS += ctl-extra
 
 CTL_EXTRA_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
-                     $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
+                     $(SIM_MACROS) $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
                      $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl_extra.sv
 
 .PHONY: test-ctl-extra test-ctl-extra-mut
