@@ -25,24 +25,36 @@ module lao_fifo_chk #(
     primed  <= 1'b1;
   end
 
+  // CHECKER START
+  // A unit's registered reset holds any value until the port reset has passed through it, so the
+  // checks start only once the FIFO has been reset.
+  bit   reset_seen = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checking = rst_n && reset_seen;
+
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
   // OCCUPANCY
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!checking) count <= COUNT_W'(DEPTH));
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!checking) push |-> count < COUNT_W'(DEPTH));
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) count < COUNT_W'(DEPTH) |-> in_ready);
+  assert property (@(posedge clk) disable iff (!checking) count < COUNT_W'(DEPTH) |-> in_ready);
 
   a_valid_only_with_words :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
+  assert property (@(posedge clk) disable iff (!checking) out_valid |-> count != '0);
 
   a_count_follows_push_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> count == $past(
+  assert property (@(posedge clk) disable iff (!checking) settled |-> count == $past(
       count
   ) + COUNT_W'($past(
       push
@@ -51,14 +63,14 @@ module lao_fifo_chk #(
   )));
 
   a_empty_after_reset :
-  assert property (@(posedge clk) primed && !$past(rst_n) |-> count == '0 && !out_valid);
+  assert property (@(posedge clk) primed && reset_seen && !$past(rst_n) |-> count == '0 && !out_valid);
 
   // ORDER
   // A queue beside the FIFO checks that words leave in the order they came, unchanged.
   logic [WIDTH-1:0] expected[$];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!checking) begin
       expected.delete();
     end else begin
       if (pop) begin
