@@ -21,6 +21,7 @@ ACCEPT_PLUSARGS_one_engine := +engines=1
 ACCEPT_DIR    := $(ROOT)/dv/accept
 ACCEPT_CPP    := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ACCEPT_DIR)/*.cpp)
 ACCEPT_MODEL  := $(ROOT)/dv/model/lao_model.cpp $(ROOT)/dv/model/lao_loop_model.cpp \
+                 $(ROOT)/dv/model/lao_acq_model.cpp \
                  $(ROOT)/dv/model/lao_float.cpp $(ROOT)/dv/gen/lao_codes.cpp \
                  $(ROOT)/dv/gen/lao_siggen.cpp
 ACCEPT_CFLAGS := -CFLAGS "-std=c++17 -O2 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
@@ -36,7 +37,8 @@ define accept_harness
 $(call accept_tb,$(1)): $(ACCEPT_DEPS)
 	rm -rf $(BUILD)/accept/tb-$(1)
 	$$(call sim_cpp_build,$(BUILD)/accept/tb-$(1),lao_top,$(ACCEPT_VFLAGS) $(ACCEPT_CFLAGS) \
-	  -F $(RTL_DIR)/builds/$(1).f $(DV_BIND) $(ACCEPT_CPP) $(ACCEPT_MODEL))
+	  -F $(RTL_DIR)/builds/$(1).f $(DV_BIND) $(ROOT)/dv/bind/lao_acq_hook.sv $(ACCEPT_CPP) \
+	  $(ACCEPT_MODEL))
 endef
 $(foreach b,$(ACCEPT_BUILDS),$(eval $(call accept_harness,$(b))))
 

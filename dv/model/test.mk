@@ -4,7 +4,8 @@ MODEL_DIR      := $(ROOT)/dv/model
 MODEL_GEN_DIR  := $(ROOT)/dv/gen
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR) -I$(MODEL_GEN_DIR)
 MODEL_SOURCES  := $(MODEL_GEN_DIR)/lao_codes.cpp $(MODEL_GEN_DIR)/lao_siggen.cpp \
-                  $(MODEL_DIR)/lao_model.cpp $(MODEL_DIR)/lao_loop_model.cpp $(MODEL_DIR)/lao_float.cpp
+                  $(MODEL_DIR)/lao_model.cpp $(MODEL_DIR)/lao_loop_model.cpp $(MODEL_DIR)/lao_float.cpp \
+                  $(MODEL_DIR)/lao_acq_model.cpp
 MODEL_CHECKS   := selftest selftest_loop
 
 # host compiler only, no simulator involved

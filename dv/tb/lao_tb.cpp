@@ -13,6 +13,7 @@ Bench::Bench(VerilatedContext* context, uint64_t seed, const BuildInfo& build_in
       sink(*this),
       samples(*this),
       records(*this),
+      acq(*this),
       context_(context) {
   sink.on_packet = [this](const std::vector<uint64_t>& words, uint64_t at) {
     records.on_packet(words, at);
@@ -59,6 +60,7 @@ void Bench::step() {
   axil.sample(dut);
   axi.sample(dut);
   sink.sample(dut);
+  acq.sample_ports(dut, reset_asserted_);
 
   context_->timeInc(1);
   dut->clk = 1;

@@ -13,6 +13,7 @@
 
 #include "Vlao_top.h"
 #include "lao_regs.h"
+#include "lao_tb_acq.h"
 #include "lao_tb_agents.h"
 #include "lao_tb_records.h"
 #include "verilated.h"
@@ -48,6 +49,7 @@ class Bench {
   StreamSink sink;
   SampleDriver samples;
   RecordChecker records;
+  AcqScoreboard acq;
 
   // CLOCK AND RESET
   void step();

@@ -128,9 +128,15 @@ void RecordChecker::on_packet(const std::vector<uint64_t>& words, uint64_t cycle
       events[chan].push_back(record);
       break;
     }
-    case LAO_REC_ACQ:
+    case LAO_REC_ACQ: {
       bench_.check(bench_.build.acq, "acquisition record in a build without the engine");
+      bench_.check(words.size() == 6, "acquisition record of %zu words", words.size());
+      if (words.size() != 6) return;
+      const AcqRecord record = decode_acq(words, cycle);
+      acq[chan].push_back(record);
+      bench_.acq.on_record(record);
       break;
+    }
     default:
       bench_.check(false, "record of unknown type %u", header.type);
   }
@@ -150,6 +156,7 @@ void RecordChecker::expect_command(unsigned chan, uint8_t opcode, uint8_t tag,
 void RecordChecker::on_status(const StatusRecord& record) {
   const unsigned chan = record.header.chan;
   ++completions[chan];
+  bench_.acq.on_status(chan, record.tag, record.opcode);
   bench_.check(record.count == completions[chan], "channel %u status record count %u, expected %u",
                chan, record.count, completions[chan]);
   // A CMD write whose response has not arrived yet may still turn out to be a queue-full

@@ -6,6 +6,7 @@
 #include <deque>
 #include <vector>
 
+#include "lao_tb_acq.h"
 #include "lao_tb_agents.h"
 
 namespace tb {
@@ -126,6 +127,7 @@ class RecordChecker {
   std::array<std::deque<MeasRecord>, 32> meas;
   std::array<std::deque<EventRecord>, 32> events;
   std::array<std::deque<StatusRecord>, 32> status;  // every status record seen
+  std::array<std::deque<AcqRecord>, 32> acq;
   std::array<uint32_t, 32> completions{};           // per channel since reset
   uint64_t record_count = 0;
   uint64_t record_count_by_type[16] = {};

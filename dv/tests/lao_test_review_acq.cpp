@@ -33,44 +33,15 @@ uint64_t epoch_sample(const lao::ChannelSettings& s, uint64_t k) {
   return s.start + (span + s.code_rate - 1) / s.code_rate;
 }
 
-struct AcqRecord {
-  unsigned chan = 0;
-  uint64_t cycle = 0;
-  uint64_t time_at = 0;
-  uint16_t chip = 0;
-  uint32_t frac = 0;
-  int32_t carr_freq = 0;
-  uint32_t code_rate = 0;
-  uint16_t peak = 0;
-  uint16_t second = 0;
-  unsigned delay = 0;
-  unsigned bin = 0;
-  bool detected = false;
-  bool range_error = false;
-  uint8_t tag = 0;
-};
+using tb::AcqRecord;
 
 // Keeps every acquisition record besides the usual record checks.
 void listen(Bench& bench, std::vector<AcqRecord>& results) {
   bench.sink.on_packet = [&bench, &results](const std::vector<uint64_t>& words, uint64_t at) {
+    const size_t before = bench.records.acq[LAO_HDR_CHAN(words[0]) & 31].size();
     bench.records.on_packet(words, at);
-    if (LAO_HDR_TYPE(words[0]) != LAO_REC_ACQ || words.size() != 6) return;
-    AcqRecord record;
-    record.chan = LAO_HDR_CHAN(words[0]);
-    record.cycle = at;
-    record.time_at = words[1];
-    record.chip = static_cast<uint16_t>(words[2] & 0x3FFF);
-    record.frac = static_cast<uint32_t>(words[2] >> 32);
-    record.carr_freq = static_cast<int32_t>(words[3]);
-    record.code_rate = static_cast<uint32_t>(words[3] >> 32);
-    record.peak = static_cast<uint16_t>(words[4]);
-    record.second = static_cast<uint16_t>(words[4] >> 16);
-    record.delay = static_cast<unsigned>((words[4] >> 32) & 0x3FF);
-    record.bin = static_cast<unsigned>((words[4] >> 48) & 0x3F);
-    record.detected = (words[4] >> 56) & 1;
-    record.range_error = (words[4] >> 57) & 1;
-    record.tag = static_cast<uint8_t>(words[5]);
-    results.push_back(record);
+    const auto& kept = bench.records.acq[LAO_HDR_CHAN(words[0]) & 31];
+    if (kept.size() > before) results.push_back(kept.back());
   };
 }
 
@@ -197,6 +168,42 @@ struct SearchOutcome {
   double error = 0.0;  // handoff phase against the signal, chips
 };
 
+// HANDOFF INTO THE CHANNEL
+// A measurement strobe shortly after the handoff sample latches the started channel before its
+// first dump, so the latch must hold the model's handoff phase run on at the handoff rate.
+
+constexpr uint64_t kMeasLag = 64;  // samples after the handoff sample
+
+void measure_after_handoff(Bench& bench, unsigned chan, const AcqRecord& record) {
+  bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
+  bench.samples.strobe_samples.insert(record.time_at + kMeasLag);
+}
+
+void check_handoff(Bench& bench, unsigned chan, uint8_t tag) {
+  const tb::AcqHandoff* handoff = nullptr;
+  for (const auto& entry : bench.acq.handoffs()) {
+    if (entry.chan == chan && entry.tag == tag) handoff = &entry;
+  }
+  bench.check(handoff != nullptr, "channel %u tag 0x%02x: no handoff from the model", chan, tag);
+  if (!handoff) return;
+  const uint64_t at = handoff->time_at + kMeasLag;
+  const tb::MeasRecord* latch = nullptr;
+  for (const auto& record : bench.records.meas[chan]) {
+    if (record.time == at) latch = &record;
+  }
+  bench.check(latch != nullptr, "channel %u: no measurement record at sample %llu after the handoff", chan,
+              static_cast<unsigned long long>(at));
+  if (!latch) return;
+  uint32_t chip = 0, frac = 0, epochs = 0;
+  tb::AcqScoreboard::handoff_phase(*handoff, at, chip, frac, epochs);
+  bench.check(latch->chip == chip && latch->frac == frac && latch->epochs == epochs &&
+                  latch->carr_freq == handoff->carr_freq && latch->code_rate == handoff->code_rate,
+              "channel %u after the handoff: chip %u/%u frac %u/%u epochs %u/%u freq %d/%d rate %u/%u "
+              "(record/model)",
+              chan, latch->chip, chip, latch->frac, frac, latch->epochs, epochs, latch->carr_freq,
+              handoff->carr_freq, latch->code_rate, handoff->code_rate);
+}
+
 SearchOutcome run_search(Bench& bench, const SearchRun& run) {
   fresh_start(bench);
   bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
@@ -225,16 +232,29 @@ SearchOutcome run_search(Bench& bench, const SearchRun& run) {
                kBinStep,
                aiding.start_chip, aiding.sec_phase, true);
   bench.write_ok(LAO_CH_BASE(run.chan) + LAO_CH_REC_EN, 0);
+  const unsigned compared = bench.acq.compared();
   bench.command(run.chan, LAO_OP_ACQUIRE, run.tag, Expect::done());
 
   SearchOutcome outcome;
-  bench.wait_for([&] { return !results.empty(); }, 6000000, "the acquisition record");
+  bench.wait_for([&] { return !results.empty(); }, 30000000, "the acquisition record");
   const uint64_t result_time = bench.samples.sent;
+  if (!results.empty() && results.front().detected) measure_after_handoff(bench, run.chan, results.front());
   bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the handoff start");
+  if (!results.empty() && results.front().detected) {
+    const uint64_t latched = results.front().time_at + kMeasLag + 8;
+    bench.wait_for([&] { return bench.samples.sent >= latched; }, 10000, "the measurement after the handoff");
+    bench.run(2000);
+  }
   stop_feed(bench);
   stop_listening(bench);
 
   bench.check(results.size() == 1, "%zu acquisition records", results.size());
+  bench.check(bench.acq.compared() == compared + 1 && bench.acq.mismatches() == 0,
+              "%u acquisition records compared with the model, %u mismatches", bench.acq.compared() - compared,
+              bench.acq.mismatches());
+  bench.check(bench.acq.receiver_time() == bench.samples.sent, "scoreboard at sample %llu, %llu sent",
+              static_cast<unsigned long long>(bench.acq.receiver_time()),
+              static_cast<unsigned long long>(bench.samples.sent));
   if (results.empty()) return outcome;
   outcome.seen = true;
   outcome.record = results.front();
@@ -248,20 +268,21 @@ SearchOutcome run_search(Bench& bench, const SearchRun& run) {
               "record detected %u range %u tag 0x%02x", record.detected, record.range_error, record.tag);
   if (!record.detected) return outcome;
 
+  // against the generator: the signal's bin, half a bin in Doppler, half a delay step in phase
   bench.check(record.bin == half + run.offset_bins, "peak in bin %u, signal in bin %u", record.bin,
               half + run.offset_bins);
-  const int32_t offset = static_cast<int32_t>(record.bin) - static_cast<int32_t>(half);
-  const int32_t expected_freq =
-      static_cast<int32_t>(static_cast<uint32_t>(aiding.carr_freq) +
-                           static_cast<uint32_t>(offset * kBinStep));
-  const uint32_t expected_rate = aiding.code_rate + static_cast<uint32_t>(offset * rate_step);
-  bench.check(record.carr_freq == expected_freq && record.code_rate == expected_rate,
-              "handoff words %d and %u, bin %u gives %d and %u", record.carr_freq, record.code_rate,
-              record.bin, expected_freq, expected_rate);
+  const lao::NcoStart truth = generator.nco_start(record.time_at);
+  const double doppler_error = double(record.carr_freq) - double(truth.carr_freq);
+  bench.check(std::fabs(doppler_error) <= std::fabs(double(kBinStep)) / 2.0,
+              "handoff carrier word %d, signal %d", record.carr_freq, truth.carr_freq);
   outcome.error = code_error(generator, record.time_at, record.chip, record.frac);
-  bench.note("handoff at %llu off the signal by %+.3f chip", static_cast<unsigned long long>(record.time_at),
-             outcome.error);
-  bench.check(std::fabs(outcome.error) < 0.35, "handoff phase %+.3f chip off the signal", outcome.error);
+  const double step_chips = double(record.code_rate) * (1 << run.search.stages) / kTwo32;
+  bench.note("handoff at %llu off the signal by %+.3f chip, %+.0f Hz (delay step %.3f chip)",
+             static_cast<unsigned long long>(record.time_at), outcome.error,
+             doppler_error / kTwo32 * run.sample_rate, step_chips);
+  bench.check(std::fabs(outcome.error) <= step_chips / 2.0 + 0.1, "handoff phase %+.3f chip off the signal",
+              outcome.error);
+  check_handoff(bench, run.chan, run.tag);
   bench.check(LAO_STATE_STATE(state_word(bench, run.chan)) == LAO_PULL_IN,
               "channel not running after the handoff");
   tests::drain_commands(bench, 0xEE);
@@ -269,22 +290,29 @@ SearchOutcome run_search(Bench& bench, const SearchRun& run) {
 }
 
 // CODE DRIFT AND GROUP DELAY
-// A 64-bin search of eight noncoherent steps with two halfband stages at 120 Msps, for a signal 20
-// bins above the aided Doppler. Between the first capture and the handoff the signal's code runs
-// several chips away from the aided rate, and the two stages delay the decimated samples by 6 input
-// samples (about half a chip). The peak must sit in the signal's bin, and the handoff phase must
-// hold on its sample to well within a decimated sample.
+// A 64-bin search of eight noncoherent steps with two halfband stages at 120 Msps, for a signal 4,
+// 20 or 30 bins above the aided Doppler. Between the first capture and the handoff the signal's
+// code runs away from the aided rate (several chips at 20 bins), and the two stages delay the
+// decimated samples by 6 input samples (about half a chip). The peak must sit in the signal's bin,
+// and the handoff phase must hold on its sample to within half a decimated sample.
 
-LAO_TEST(review_drift, "top-review-drift") {
-  SearchRun run{120e6, 1022, Search(), 20, 65.0, 0xD81F, 9, 0xA1};
+void drift_search(Bench& bench, int offset_bins, uint64_t seed, unsigned chan, uint8_t tag) {
+  SearchRun run{120e6, 1022, Search(), offset_bins, 65.0, seed, chan, tag};
   run.search.bins = 64;
   run.search.steps = 8;
   run.search.stages = 2;
   const SearchOutcome outcome = run_search(bench, run);
   bench.note("code drift over the search %.2f chips", outcome.drift);
-  bench.check(outcome.seen && outcome.drift > 2.0, "the signal drifted only %.2f chips during the search",
+  const double least = 0.1 * offset_bins;
+  bench.check(outcome.seen && outcome.drift > least, "the signal drifted only %.2f chips during the search",
               outcome.drift);
 }
+
+LAO_TEST(review_drift, "top-review-drift") { drift_search(bench, 20, 0xD81F, 9, 0xA1); }
+
+LAO_TEST(review_drift_4, "top-review-drift-4") { drift_search(bench, 4, 0xD804, 10, 0xA4); }
+
+LAO_TEST(review_drift_30, "top-review-drift-30") { drift_search(bench, 30, 0xD830, 11, 0xAE); }
 
 // SNAPSHOT CAPACITY
 // Four code periods of the 10,230-chip code coherent: 163,680 samples at 40 Msps without a stage,
@@ -300,6 +328,28 @@ LAO_TEST(review_rates, "top-review-rates") {
   fast.search.stages = 2;
   run_search(bench, fast);
 }
+
+// SAMPLE RATES AT THE STAGE LIMITS
+// 4 ms coherent on the 10,230-chip code at the lowest rate and on either side of the one-stage
+// range (40.96 to 81.92 Msps), with three bins and the signal one bin off the aided Doppler. At
+// 80 Msps one stage leaves 160,000 decimated samples, just inside the snapshot.
+
+void rate_search(Bench& bench, double sample_rate, unsigned stages, int offset_bins, uint64_t seed,
+                 unsigned chan, uint8_t tag) {
+  SearchRun run{sample_rate, 10230, Search(), offset_bins, 55.0, seed, chan, tag};
+  run.search.coherent = 4;
+  run.search.bins = 3;
+  run.search.stages = stages;
+  run_search(bench, run);
+}
+
+LAO_TEST(review_rates_20, "top-review-rates-20") { rate_search(bench, 20e6, 0, 1, 0x5A14, 4, 0xC3); }
+
+LAO_TEST(review_rates_41, "top-review-rates-41") { rate_search(bench, 41e6, 1, -1, 0x5A29, 7, 0xC4); }
+
+LAO_TEST(review_rates_80, "top-review-rates-80") { rate_search(bench, 80e6, 1, 1, 0x5A50, 15, 0xC5); }
+
+LAO_TEST(review_rates_82, "top-review-rates-82") { rate_search(bench, 82e6, 2, -1, 0x5A52, 23, 0xC6); }
 
 // RELEASE JUST AFTER A HANDOFF START
 // The release is written as soon as the acquisition record leaves, so it is evaluated while the
@@ -369,6 +419,9 @@ LAO_TEST(review_handoff_release, "top-review-handoff-release") {
               "released channel sent %zu dumps and %zu measurements", bench.records.dumps[chan].size(),
               bench.records.meas[chan].size());
   bench.check(LAO_STATE_STATE(state_word(bench, chan)) == LAO_IDLE, "channel not IDLE");
+  bench.check(bench.acq.compared() == 1 && bench.acq.mismatches() == 0,
+              "%u acquisition records compared with the model, %u mismatches", bench.acq.compared(),
+              bench.acq.mismatches());
   stop_listening(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -456,6 +509,9 @@ LAO_TEST(review_acq_cancel, "top-review-acq-cancel") {
   bench.run(20);
   bench.check(acq_status() == 0 && results.size() == 1, "ACQ_STATUS 0x%08x and %zu records at the end",
               acq_status(), results.size());
+  bench.check(bench.acq.compared() == 1 && bench.acq.mismatches() == 0,
+              "%u acquisition records compared with the model, %u mismatches", bench.acq.compared(),
+              bench.acq.mismatches());
   stop_feed(bench);
   stop_listening(bench);
 }

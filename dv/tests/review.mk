@@ -1,6 +1,8 @@
 REVIEW_TESTS := top-review-side-narrow top-review-align top-review-sync top-review-stale \
                 top-review-sync-range top-review-cycles top-review-meas-pair top-review-mode-doppler \
                 top-review-drift top-review-rates top-review-handoff-release top-review-acq-cancel \
+                top-review-drift-4 top-review-drift-30 top-review-rates-20 top-review-rates-41 \
+                top-review-rates-80 top-review-rates-82 \
                 top-review-cancel top-review-slew
 TESTS += $(REVIEW_TESTS)
 

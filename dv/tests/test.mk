@@ -12,9 +12,10 @@ TOP_TB_PLUSARGS_no_data    := +data_taps=0
 TOP_TB_PLUSARGS_no_vevl    := +vevl_taps=0
 TOP_TB_PLUSARGS_one_engine := +engines=1
 
-TOP_TB_RTL    ?= -F $(RTL_DIR)/builds/$(TOP_TB_BUILD).f $(DV_BIND)
+TOP_TB_RTL    ?= -F $(RTL_DIR)/builds/$(TOP_TB_BUILD).f $(DV_BIND) $(ROOT)/dv/bind/lao_acq_hook.sv
 TOP_TB_CPP    := $(wildcard $(ROOT)/dv/tb/*.cpp) $(wildcard $(ROOT)/dv/tests/*.cpp)
 TOP_TB_MODEL  := $(ROOT)/dv/model/lao_model.cpp $(ROOT)/dv/model/lao_loop_model.cpp \
+                 $(ROOT)/dv/model/lao_acq_model.cpp \
                  $(ROOT)/dv/gen/lao_codes.cpp $(ROOT)/dv/gen/lao_siggen.cpp
 TOP_TB_CFLAGS := -CFLAGS "-std=c++17 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
                  -I$(ROOT)/dv/model -I$(ROOT)/dv/gen"
