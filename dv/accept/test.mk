@@ -75,7 +75,36 @@ $(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
 .PHONY: accept-full
 accept-full: $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
 	@failed=""; \
-	for t in $(ACCEPT_TESTS); do \
+	for t in $(filter-out accept-acq,$(ACCEPT_TESTS)); do \
 	  $(MAKE) --no-print-directory ACCEPT_LENGTH=full test-$$t || failed="$$failed $$t"; \
 	done; \
+	$(MAKE) --no-print-directory accept-acq-full || failed="$$failed accept-acq"; \
 	[ -z "$$failed" ] || { echo "accept-full failed:$$failed"; exit 1; }
+
+# AIDED ACQUISITION AT RELEASE LENGTH
+# 50 trials with the signal and 50 without, in batches of ACQ_FULL_BATCH trial pairs, one process
+# per batch and ACCEPT_JOBS at a time. A batch that fails its checks or does not finish fails the
+# target, and so does a count short of 45 detections or above 2 false detections.
+ACCEPT_JOBS    ?= 3
+ACQ_FULL_PAIRS := 50
+ACQ_FULL_BATCH ?= 2
+ACQ_FULL_TIMEOUT ?= 172800
+ACQ_FULL_DIR   := $(BUILD)/accept-full/accept-acq
+
+.PHONY: accept-acq-full
+accept-acq-full: $(call accept_tb,one_engine)
+	rm -rf $(ACQ_FULL_DIR) && mkdir -p $(ACQ_FULL_DIR)
+	seq 0 $(ACQ_FULL_BATCH) $$(($(ACQ_FULL_PAIRS) - 1)) | xargs -P $(ACCEPT_JOBS) -I{} sh -c \
+	  'mkdir -p $(ACQ_FULL_DIR)/batch-{} && cd $(ACQ_FULL_DIR)/batch-{} && \
+	   timeout $(ACQ_FULL_TIMEOUT) $(call accept_tb,one_engine) +test=accept-acq +seed=$(ACCEPT_SEED) \
+	   +length=full +first={} +count=$(ACQ_FULL_BATCH) +verilator+seed+$(ACCEPT_SEED) \
+	   +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_one_engine) > run.log 2>&1; \
+	   grep "^PASS accept-acq\|^FAIL accept-acq" run.log || echo "FAIL accept-acq batch {} ended without a verdict"'
+	@cd $(ACQ_FULL_DIR) && cat batch-*/run.log | grep '^ACQ-TRIAL ' | sort -n -k2 > trials.txt; \
+	batches=$$(ls -d batch-* | wc -l); passed=$$(grep -l '^PASS accept-acq ' batch-*/run.log | wc -l); \
+	present=$$(grep -c ' present ' trials.txt || true); absent=$$(grep -c ' absent ' trials.txt || true); \
+	detected=$$(grep -c ' present detected$$' trials.txt || true); \
+	false=$$(grep -c ' absent \(detected\|misplaced\)$$' trials.txt || true); \
+	echo "accept-acq-full: $$passed of $$batches batches passed, $$detected of $$present detected, $$false false detections in $$absent signal-absent runs" | tee summary.txt; \
+	[ "$$passed" -eq "$$batches" ] && [ "$$present" -eq $(ACQ_FULL_PAIRS) ] && [ "$$absent" -eq $(ACQ_FULL_PAIRS) ] && \
+	  [ "$$detected" -ge 45 ] && [ "$$false" -le 2 ]
