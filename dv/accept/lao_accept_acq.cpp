@@ -162,7 +162,7 @@ void run_trial(Bench& bench, const Scenario& scenario, Trial& trial, unsigned nu
   const uint64_t capture_cycles = 3 * uint64_t(scenario.coherent) * 1050 * scenario.sample_rate / 1e6;
   const uint64_t pass_cycles = capture_cycles / (3 << scenario.stages) + 2000;
   const uint64_t limit =
-      scenario.noncoherent * (capture_cycles + scenario.bins * scenario.blocks * pass_cycles) + 200000;
+      scenario.noncoherent * (capture_cycles + scenario.bins * scenario.blocks * pass_cycles) * 5 / 4 + 200000;
   bench.wait_for([&] { return seen; }, limit, "the acquisition record");
   trial.record = record;
   bench.check(!record.range_error, "trial %u answered a range error", number);

@@ -737,6 +737,9 @@ void LoadScenario::check_results() {
   bench.check(bench.read(LAO_MEAS_COUNT) == bench.samples.meas_marked, "MEAS_COUNT %u, strobes %llu",
               bench.read(LAO_MEAS_COUNT), static_cast<unsigned long long>(bench.samples.meas_marked));
   bench.check(acq_records_ >= 2, "%u acquisition records", acq_records_);
+  bench.check(bench.acq.compared() == acq_records_ && bench.acq.mismatches() == 0,
+              "%u of %u acquisition records compared with the acquisition model, %u mismatches",
+              bench.acq.compared(), acq_records_, bench.acq.mismatches());
 
   // the cross of command, state and parameter class
   unsigned cells = 0, covered = 0;

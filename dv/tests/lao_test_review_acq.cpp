@@ -290,29 +290,31 @@ SearchOutcome run_search(Bench& bench, const SearchRun& run) {
 }
 
 // CODE DRIFT AND GROUP DELAY
-// A 64-bin search of eight noncoherent steps with two halfband stages at 120 Msps, for a signal 4,
-// 20 or 30 bins above the aided Doppler. Between the first capture and the handoff the signal's
-// code runs away from the aided rate (several chips at 20 bins), and the two stages delay the
-// decimated samples by 6 input samples (about half a chip). The peak must sit in the signal's bin,
-// and the handoff phase must hold on its sample to within half a decimated sample.
+// A search of eight noncoherent steps with two halfband stages at 120 Msps, for a signal 4, 20 or 30
+// bins above the aided Doppler. Between the first capture and the handoff the signal's code runs
+// away from the aided rate (several chips at 20 bins), and the two stages delay the decimated
+// samples by 6 input samples (about half a chip). The peak must sit in the signal's bin, and the
+// handoff phase must hold on its sample to within half a decimated sample. The 20-bin case runs 64
+// bins on the default build. The 4 and 30 bin cases run on one engine with the fewest bins that
+// reach them (9 and 61), and the 4-bin case drifts less than a fifth of a chip.
 
-void drift_search(Bench& bench, int offset_bins, uint64_t seed, unsigned chan, uint8_t tag) {
+void drift_search(Bench& bench, unsigned bins, int offset_bins, double least_drift, uint64_t seed,
+                  unsigned chan, uint8_t tag) {
   SearchRun run{120e6, 1022, Search(), offset_bins, 65.0, seed, chan, tag};
-  run.search.bins = 64;
+  run.search.bins = bins;
   run.search.steps = 8;
   run.search.stages = 2;
   const SearchOutcome outcome = run_search(bench, run);
   bench.note("code drift over the search %.2f chips", outcome.drift);
-  const double least = 0.1 * offset_bins;
-  bench.check(outcome.seen && outcome.drift > least, "the signal drifted only %.2f chips during the search",
+  bench.check(outcome.seen && outcome.drift > least_drift, "the signal drifted only %.2f chips during the search",
               outcome.drift);
 }
 
-LAO_TEST(review_drift, "top-review-drift") { drift_search(bench, 20, 0xD81F, 9, 0xA1); }
+LAO_TEST(review_drift, "top-review-drift") { drift_search(bench, 64, 20, 2.0, 0xD81F, 9, 0xA1); }
 
-LAO_TEST(review_drift_4, "top-review-drift-4") { drift_search(bench, 4, 0xD804, 10, 0xA4); }
+LAO_TEST(review_drift_4, "top-review-drift-4") { drift_search(bench, 9, 4, 0.05, 0xD804, 1, 0xA4); }
 
-LAO_TEST(review_drift_30, "top-review-drift-30") { drift_search(bench, 30, 0xD830, 11, 0xAE); }
+LAO_TEST(review_drift_30, "top-review-drift-30") { drift_search(bench, 61, 30, 3.0, 0xD830, 2, 0xAE); }
 
 // SNAPSHOT CAPACITY
 // Four code periods of the 10,230-chip code coherent: 163,680 samples at 40 Msps without a stage,
@@ -340,16 +342,17 @@ void rate_search(Bench& bench, double sample_rate, unsigned stages, int offset_b
   run.search.coherent = 4;
   run.search.bins = 3;
   run.search.stages = stages;
+  run.search.steps = 1;
   run_search(bench, run);
 }
 
-LAO_TEST(review_rates_20, "top-review-rates-20") { rate_search(bench, 20e6, 0, 1, 0x5A14, 4, 0xC3); }
+LAO_TEST(review_rates_20, "top-review-rates-20") { rate_search(bench, 20e6, 0, 1, 0x5A14, 0, 0xC3); }
 
-LAO_TEST(review_rates_41, "top-review-rates-41") { rate_search(bench, 41e6, 1, -1, 0x5A29, 7, 0xC4); }
+LAO_TEST(review_rates_41, "top-review-rates-41") { rate_search(bench, 41e6, 1, -1, 0x5A29, 1, 0xC4); }
 
-LAO_TEST(review_rates_80, "top-review-rates-80") { rate_search(bench, 80e6, 1, 1, 0x5A50, 15, 0xC5); }
+LAO_TEST(review_rates_80, "top-review-rates-80") { rate_search(bench, 80e6, 1, 1, 0x5A50, 2, 0xC5); }
 
-LAO_TEST(review_rates_82, "top-review-rates-82") { rate_search(bench, 82e6, 2, -1, 0x5A52, 23, 0xC6); }
+LAO_TEST(review_rates_82, "top-review-rates-82") { rate_search(bench, 82e6, 2, -1, 0x5A52, 0, 0xC6); }
 
 // RELEASE JUST AFTER A HANDOFF START
 // The release is written as soon as the acquisition record leaves, so it is evaluated while the

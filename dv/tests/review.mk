@@ -1,8 +1,6 @@
 REVIEW_TESTS := top-review-side-narrow top-review-align top-review-sync top-review-stale \
                 top-review-sync-range top-review-cycles top-review-meas-pair top-review-mode-doppler \
                 top-review-drift top-review-rates top-review-handoff-release top-review-acq-cancel \
-                top-review-drift-4 top-review-drift-30 top-review-rates-20 top-review-rates-41 \
-                top-review-rates-80 top-review-rates-82 \
                 top-review-cancel top-review-slew
 TESTS += $(REVIEW_TESTS)
 
@@ -24,3 +22,27 @@ cover-$(1): $$(TOP_COV_DIR)/Vlao_top
 endef
 
 $(foreach t,$(REVIEW_TESTS),$(eval $(call review_test,$(t))))
+
+# ACQUISITION SCENARIOS ON ONE ENGINE
+# The added drift and rate searches run on a one-engine build of the top harness, which simulates
+# about five times faster than the default build.
+REVIEW_ONE_TESTS := top-review-drift-4 top-review-drift-30 top-review-rates-20 top-review-rates-41 \
+                    top-review-rates-80 top-review-rates-82
+TESTS += $(REVIEW_ONE_TESTS)
+
+REVIEW_ONE_DIR := $(BUILD)/top-tb-review-one_engine
+TEST_PREREQS   += $(REVIEW_ONE_DIR)/Vlao_top
+
+$(REVIEW_ONE_DIR)/Vlao_top: $(TOP_TB_DEPS)
+	rm -rf $(REVIEW_ONE_DIR)
+	$(call sim_cpp_build,$(REVIEW_ONE_DIR),lao_top,-CFLAGS -O1 $(TOP_TB_VFLAGS) $(TOP_TB_CFLAGS) \
+	  -F $(RTL_DIR)/builds/one_engine.f $(DV_BIND) $(ROOT)/dv/bind/lao_acq_hook.sv $(TOP_TB_CPP) \
+	  $(TOP_TB_MODEL))
+
+define review_one_test
+.PHONY: test-$(1)
+test-$(1): $(REVIEW_ONE_DIR)/Vlao_top
+	$$(call top_run,$(REVIEW_ONE_DIR)/Vlao_top,$(BUILD)/$(1),$(1),+engines=1)
+endef
+
+$(foreach t,$(REVIEW_ONE_TESTS),$(eval $(call review_one_test,$(t))))
