@@ -36,8 +36,8 @@ TEST_PREREQS   += $(REVIEW_ONE_DIR)/Vlao_top
 $(REVIEW_ONE_DIR)/Vlao_top: $(TOP_TB_DEPS)
 	rm -rf $(REVIEW_ONE_DIR)
 	$(call sim_cpp_build,$(REVIEW_ONE_DIR),lao_top,-CFLAGS -O1 $(TOP_TB_VFLAGS) $(TOP_TB_CFLAGS) \
-	  -F $(RTL_DIR)/builds/one_engine.f $(DV_BIND) $(ROOT)/dv/bind/lao_acq_hook.sv $(TOP_TB_CPP) \
-	  $(TOP_TB_MODEL))
+	  $(SIM_MACROS) -F $(RTL_DIR)/builds/one_engine.f $(DV_BIND) $(ROOT)/dv/bind/lao_acq_hook.sv \
+	  $(TOP_TB_CPP) $(TOP_TB_MODEL))
 
 define review_one_test
 .PHONY: test-$(1)
