@@ -205,4 +205,188 @@ package lao_ctl_pkg;
     logic [TIME_W-1:0] time_at;
   } event_rec_t;
 
+  // CHANNEL CONTEXT
+  typedef enum logic [2:0] {
+    PH_ARMED      = 3'd0,  // request at the NCO unit, start armed or commit pending
+    PH_PULL       = 3'd1,  // track command committed, waiting for lock
+    PH_ACQ        = 3'd2,  // acquisition requested
+    PH_ACQ_CANCEL = 3'd3,  // acquisition cancel sent, waiting for the ack
+    PH_FAILING    = 3'd4   // pull-in limit reached, release pending
+  } phase_e;
+
+  typedef struct packed {
+    logic [1:0]                         state;
+    logic [1:0]                         mode;
+    logic [GEN_W-1:0]                   gen;
+    logic                               locked;
+    logic                               sec_wipe;
+    logic [15:0]                        cn0;
+    logic [19:0]                        last_status;
+    logic [31:0]                        cpl_count;
+    logic                               fl_valid;
+    logic [OP_W-1:0]                    fl_op;
+    logic [TAG_W-1:0]                   fl_tag;
+    phase_e                             fl_phase;
+    logic [1:0]                         fl_mode;
+    logic                               fl_sec_valid;
+    logic                               fl_handoff;
+    logic                               fl_start;      // start of a stopped channel
+    logic [15:0]                        pull_count;
+    logic [15:0]                        pull_limit;
+    logic [LEN_W-1:0]                   live_len;
+    logic [NUM_CODES-1:0][SECLEN_W-1:0] live_sec_len;
+    logic [RATE_W-1:0]                  live_rate;
+    logic                               cpl_valid;
+    cpl_t                               cpl;
+  } ctx_t;
+
+  // evaluator effect on the channel it serves
+  typedef enum logic [3:0] {
+    A_NONE,
+    A_CPL_NEW,          // complete the command just evaluated
+    A_SUPERSEDE,        // complete the command in flight as superseded
+    A_ARM,              // start, mode change or retune requested
+    A_ACQ_SENT,         // acquisition requested
+    A_ACQ_CANCEL_SENT,
+    A_RELEASED,         // release answered
+    A_FAIL_RELEASED,    // pull-in failure release answered
+    A_CANCEL_RESOLVE,   // cancel answered
+    A_RES_REJECT,
+    A_RES_FAIL,
+    A_HANDOFF
+  } action_e;
+
+  // EVALUATOR
+  typedef enum logic [3:0] {
+    EV_IDLE,
+    EV_ENTRY,
+    EV_CHECK,
+    EV_DECIDE,
+    EV_END,
+    EV_RES,
+    EV_NCO_REQ,
+    EV_NCO_RSP,
+    EV_ACQ_REQ,
+    EV_ACQ_CANCEL
+  } ev_state_e;
+
+  typedef enum logic [1:0] {
+    WAIT_ARM,
+    WAIT_RELEASE,
+    WAIT_FAIL,
+    WAIT_CANCEL
+  } wait_e;
+
+  // fields of the evaluated command and its settings that an action writes into the context
+  typedef struct packed {
+    logic [OP_W-1:0]                    op;
+    logic [TAG_W-1:0]                   tag;
+    logic [3:0]                         code;
+    logic [3:0]                         reason;
+    logic [1:0]                         arm_mode;
+    logic [1:0]                         acq_mode;
+    logic                               sec_valid;
+    logic                               start;      // the channel was stopped
+    logic [15:0]                        pull_in;
+    logic [LEN_W-1:0]                   code_len;
+    logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
+    logic [RATE_W-1:0]                  code_rate;
+  } action_arg_t;
+
+  function automatic logic op_is_track(input logic [OP_W-1:0] op);
+    return op == OP_TRACK_JOINT || op == OP_TRACK_E5A || op == OP_TRACK_E5B;
+  endfunction
+
+  function automatic logic is_running(input logic [1:0] state);
+    return state == ST_PULL_IN || state == ST_TRACKING;
+  endfunction
+
+  // REQUEST BUILDING
+  // The builders take whole structs and read only some of their fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chan_cfg_t build_cfg(input shadow_t s, input cmd_t e, input ctx_t x,
+                                          input logic start, input logic [1:0] mode);
+    chan_cfg_t cfg;
+    cfg               = '0;
+    cfg.rep.code_len  = start ? s.code_len : x.live_len;
+    cfg.rep.sec_len   = start ? s.sec_len : x.live_sec_len;
+    cfg.rep.ratio     = s.ratio;
+    cfg.rep.off_fb    = s.off_fb;
+    cfg.rep.off_sb    = s.off_sb;
+    cfg.rep.off_vel   = s.off_vel;
+    cfg.rep.lvl_outer = s.lvl_outer;
+    cfg.rep.lvl_inner = s.lvl_inner;
+    cfg.n_int         = s.n_int;
+    cfg.sync_en       = s.sync_en;
+    cfg.data_en       = s.data_en;
+    cfg.sec_valid     = e.sec_valid;
+    cfg.sec_phase     = e.sec_phase;
+    cfg.start_time    = e.start;
+    cfg.carr_phase    = e.carr_phase;
+    cfg.carr_freq     = e.carr_freq;
+    cfg.code_chip     = e.code_chip;
+    cfg.code_frac     = e.code_frac;
+    cfg.code_rate     = e.code_rate;
+    cfg.slew          = (e.op == OP_RETUNE) ? e.slew : '0;
+    cfg.mode          = mode;
+    return cfg;
+  endfunction
+
+  function automatic loop_cfg_t build_loop(input shadow_t s, input ctx_t x, input logic start,
+                                           input logic sec_valid, input logic [1:0] mode);
+    loop_cfg_t l;
+    l.word      = s.loop;
+    l.mode      = mode;
+    l.n_int     = s.n_int;
+    l.n_ext     = s.n_ext;
+    l.sync_en   = s.sync_en;
+    l.data_en   = s.data_en;
+    l.sec_valid = sec_valid;
+    l.off_fb    = s.off_fb;
+    l.off_sb    = s.off_sb;
+    l.ratio     = s.ratio;
+    l.sec_len   = start ? s.sec_len : x.live_sec_len;
+    return l;
+  endfunction
+
+  function automatic cmd_t handoff_entry(input acq_res_t r);
+    cmd_t e;
+    e           = '0;
+    e.op        = OP_ACQUIRE;
+    e.start     = r.time_at;
+    e.carr_freq = r.carr_freq;
+    e.code_chip = r.code_chip;
+    e.code_frac = r.code_frac;
+    e.code_rate = r.code_rate;
+    return e;
+  endfunction
+
+  function automatic acq_req_t build_acq(input logic [CHAN_W-1:0] chan, input shadow_t s,
+                                         input cmd_t e);
+    acq_req_t a;
+    logic sideband;
+    sideband     = e.acq_search[26];
+    a.chan       = chan;
+    a.tag        = e.tag;
+    a.blocks_m1  = e.acq_search[1:0];
+    a.bins_m1    = e.acq_search[13:8];
+    a.tcoh_m1    = e.acq_search[17:16];
+    a.nnc_m1     = e.acq_search[22:20];
+    a.stages     = e.acq_search[25:24];
+    a.sideband   = sideband;
+    a.mode       = e.acq_search[29:28];
+    a.start_chip = e.acq_start;
+    a.carr_freq  = e.carr_freq;
+    a.bin_step   = e.acq_bin;
+    a.code_rate  = e.code_rate;
+    a.ratio      = e.acq_ratio;
+    a.sec_valid  = e.sec_valid;
+    a.sec_phase  = sideband ? e.sec_phase[CODE_BQ] : e.sec_phase[CODE_AQ];
+    a.sec_len    = sideband ? s.sec_len[CODE_BQ] : s.sec_len[CODE_AQ];
+    a.code_len   = s.code_len;
+    return a;
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endpackage
