@@ -92,8 +92,9 @@ class Bench {
   // reset-time checks of the outputs run every cycle
   bool check_reset_outputs = true;
   // Edge-exact reset checks: handshake outputs low from E0 of an entry and until E2 of an exit,
-  // irq low from E3 of an entry to E2 of the exit.
-  bool check_reset_timing = false;
+  // irq low from E3 of an entry to E2 of the exit. Cleared, the older check of every output from
+  // the second reset cycle on runs instead.
+  bool check_reset_timing = true;
 
   // Failed checks inside a muted stretch are counted here instead of failing the test, so that a
   // test can prove that a checker fires.
