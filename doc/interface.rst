@@ -95,6 +95,10 @@ registers ``rst_n`` twice before its logic sees it, so the port drives one flop 
 reset net crosses the block in one cycle. Datapath registers, pipeline data and memories are not
 reset, and no output depends on them before they are written.
 
+``rst_n`` must be held low for at least three cycles. A shorter pulse reaches the logic through
+the two register stages while the ports are already open again, so a transfer taken in the first
+cycle after it would be lost.
+
 Edges are counted from E0, the first rising edge of ``clk`` at which ``rst_n`` is sampled low (on
 entry) or high (on exit).
 

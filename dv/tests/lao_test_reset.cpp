@@ -307,7 +307,7 @@ void reset_under_traffic(Bench& bench, unsigned round, unsigned traffic) {
 
   const uint64_t delay = 10 + bench.rng() % 120;
   bench.run(delay);
-  const unsigned length = 1 + static_cast<unsigned>(bench.rng() % 6);
+  const unsigned length = 3 + static_cast<unsigned>(bench.rng() % 6);
   bench.note("reset of %u cycles after %llu cycles of traffic %u, irq %u", length,
              static_cast<unsigned long long>(delay), traffic, bench.dut->irq);
   const unsigned overdue = bench.records.overdue_at_reset;
@@ -395,7 +395,7 @@ LAO_TEST(top_reset, "top-reset") {
 
   const unsigned traffic[] = {REGISTERS, CODES, STREAM, SAMPLES, REGISTERS | CODES | STREAM | SAMPLES};
   for (unsigned round = 0; round < 10; ++round) reset_under_traffic(bench, round, traffic[round % 5]);
-  for (unsigned length : {1u, 2u, 5u}) {
+  for (unsigned length : {3u, 4u, 8u}) {
     for (const auto& pattern : kPatterns) reset_with_first_access(bench, length, pattern);
   }
   records_at_reset(bench);
