@@ -107,6 +107,15 @@ Models and lists
 A new macro needs an entry in ``lao_ram_pkg``, an arm in the tiling module, a pin list, a model,
 and its name in ``dv/macros/macros.f`` and ``syn/ram_macros.mk``.
 
+Layout
+------
+
+The register files have every signal pin on one vertical edge, on M4 at the track pitch, beside
+their own M4 supply rectangles. In a layout of the command queue block (``make pnr-cmdq``) the six
+macros are placed, but the router leaves violations at the pin edges of some of them, with the
+2 um halo at 40 % utilization and with a 6 um halo at 25 %. The pin edges need more room and an
+alignment to the supply straps, which the layout settings do not give yet.
+
 Verification
 ------------
 
