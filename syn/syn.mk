@@ -33,11 +33,13 @@ BLOCK_PARAMS_reduced := ACQ_EN=0
 BLOCK_BUILD_reduced  := 01000361
 BLOCK_LISTS_default  := $(RTL_DIR)/builds/default.f
 
-# The NCO, replica and correlator units exceed 40,000 cells at eight engines, so their blocks are
-# built and laid out with one engine.
+# The NCO, replica, correlator, loop and control units exceed 40,000 cells at eight engines, so
+# their blocks are built and laid out with one engine.
 BLOCK_PARAMS_nco  := NUM_ENGINES=1
 BLOCK_PARAMS_rep  := NUM_ENGINES=1
 BLOCK_PARAMS_corr := NUM_ENGINES=1
+BLOCK_PARAMS_trk  := NUM_ENGINES=1
+BLOCK_PARAMS_ctl  := NUM_ENGINES=1
 
 # The command queue of control is a small block with a tiled RAM of six register file macros, laid
 # out alone to check that the macros place and route.

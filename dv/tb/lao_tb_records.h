@@ -4,8 +4,11 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <vector>
 
+#include "lao_model.h"
+#include "lao_tb_acq.h"
 #include "lao_tb_agents.h"
 
 namespace tb {
@@ -109,7 +112,7 @@ class RecordChecker {
   explicit RecordChecker(Bench& bench) : bench_(bench) {}
 
   void on_packet(const std::vector<uint64_t>& words, uint64_t cycle);
-  void on_reset();
+  void on_reset();  // called before the agents drop their transfers
   void expect_command(unsigned chan, uint8_t opcode, uint8_t tag, const Expect& expect,
                       const AxilOpPtr& op);
   void prune();
@@ -117,6 +120,15 @@ class RecordChecker {
   bool all_complete();
   unsigned pending(unsigned chan) const { return static_cast<unsigned>(commands_[chan].size()); }
   void check_all_complete();
+
+  // Checks the C/N0, state and mode fields of a channel's measurement records against the loop
+  // model's reports and the mode commanded for each generation, and returns the records checked.
+  // A report reaches control a while after its dump ends, so a record may show the status from
+  // before or after any report whose dump ended within `report_lag` samples of its sample.
+  unsigned check_meas_status(unsigned chan, const std::vector<lao::Dump>& dumps,
+                             const std::vector<lao::Report>& reports,
+                             const std::map<unsigned, uint8_t>& mode_by_gen,
+                             uint64_t report_lag = 4096);
 
   uint64_t stream_busy_cycles = 0;  // cycles with tvalid high, kept by the bench
   unsigned evaluation_bound = 64;
@@ -126,10 +138,18 @@ class RecordChecker {
   std::array<std::deque<MeasRecord>, 32> meas;
   std::array<std::deque<EventRecord>, 32> events;
   std::array<std::deque<StatusRecord>, 32> status;  // every status record seen
+  std::array<std::deque<AcqRecord>, 32> acq;
   std::array<uint32_t, 32> completions{};           // per channel since reset
   uint64_t record_count = 0;
   uint64_t record_count_by_type[16] = {};
   bool keep_dumps = true;
+
+  // Reset discards every record not yet sent. A completion whose CMD write was answered OKAY and
+  // that was still within its bound is counted as discarded; one past its bound is an error.
+  unsigned discarded_at_reset = 0;
+  unsigned overdue_at_reset = 0;
+  unsigned abandoned_at_reset = 0;   // CMD writes not answered before the reset
+  unsigned packets_cut_at_reset = 0;
 
  private:
   Bench& bench_;
@@ -139,6 +159,8 @@ class RecordChecker {
   std::array<uint64_t, 32> last_completion_cycle_{};
   std::array<uint64_t, 32> last_completion_busy_{};
   void on_status(const StatusRecord& record);
+  uint64_t allowed_cycles(unsigned chan, const PendingCommand& command) const;
+  uint64_t bound_start(unsigned chan, const PendingCommand& command) const;
 };
 
 }  // namespace tb
