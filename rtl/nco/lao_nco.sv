@@ -183,39 +183,45 @@ module lao_nco
   end
 
   // COMMIT NOTICES
-  // Many channels can commit on one sample, so each keeps its notice until it is picked here.
+  // Many channels can commit on one sample, so each keeps its notice until it is picked here. The
+  // lowest pending channel is picked as a one-hot vector, so every payload is read by a constant
+  // engine and slot.
   logic [NUM_CHANNELS-1:0] notice_flat;
+  logic [NUM_CHANNELS-1:0] notice_pick;
   logic                    notice_any;
   logic [      CHAN_W-1:0] notice_chan;
-  logic [    ENGINE_W-1:0] notice_engine;
-  logic [      SLOT_W-1:0] notice_slot;
+  logic [       GEN_W-1:0] notice_gen;
+  logic                    notice_failed;
+  logic [      TIME_W-1:0] notice_time;
 
   assign notice_flat = lane_notice_pend;
+  assign notice_pick = notice_flat & (~notice_flat + 1'b1);
+  assign notice_any  = notice_flat != '0;
 
   always_comb begin
-    notice_any    = 1'b0;
     notice_chan   = '0;
-    notice_engine = '0;
-    notice_slot   = '0;
-    for (int c = NUM_CHANNELS - 1; c >= 0; c--) begin
-      if (notice_flat[c]) begin
-        notice_any    = 1'b1;
-        notice_chan   = CHAN_W'(c);
-        notice_engine = ENGINE_W'(c / SLOTS);
-        notice_slot   = SLOT_W'(c % SLOTS);
+    notice_gen    = '0;
+    notice_failed = 1'b0;
+    notice_time   = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (notice_pick[c]) begin
+        notice_chan |= CHAN_W'(c);
+        notice_gen |= lane_notice_gen[c/SLOTS][c%SLOTS];
+        notice_failed |= lane_notice_failed[c/SLOTS][c%SLOTS];
+        notice_time |= lane_notice_time[c/SLOTS][c%SLOTS];
       end
     end
-    lane_notice_clear = '0;
-    if (notice_any) lane_notice_clear[notice_engine][notice_slot] = 1'b1;
   end
+
+  assign lane_notice_clear = notice_pick;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) ctl.commit_valid <= 1'b0;
     else ctl.commit_valid <= notice_any;
     ctl.commit.chan    <= notice_chan;
-    ctl.commit.gen     <= lane_notice_gen[notice_engine][notice_slot];
-    ctl.commit.failed  <= lane_notice_failed[notice_engine][notice_slot];
-    ctl.commit.time_at <= lane_notice_time[notice_engine][notice_slot];
+    ctl.commit.gen     <= notice_gen;
+    ctl.commit.failed  <= notice_failed;
+    ctl.commit.time_at <= notice_time;
   end
 
   // MEASUREMENT
