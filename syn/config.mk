@@ -20,12 +20,6 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN AND PLACEMENT
-# Control at 40 % left 358 spacing faults between its output FIFO macros after routing, so it is
-# placed looser.
-ifeq ($(PNR_NAME),ctl)
-export CORE_UTILIZATION  ?= 25
-export PLACE_DENSITY     ?= 0.45
-endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
