@@ -18,11 +18,19 @@ module lao_fifo_chk #(
   logic settled;  // out of reset for a cycle, so $past sees post-reset state
   bit   primed;  // a clock edge has passed
 
+  // The reset of a unit comes through its registered copy, which holds any value until the port
+  // reset has passed through it, so the checks wait until it has been seen low once.
+  bit   reset_seen = 1'b0;
+  logic active;
+
+  assign active = rst_n && reset_seen;
+
   // The guards sit in the antecedents because disable iff reads current values, which already
   // hold this edge's update.
   always_ff @(posedge clk) begin
-    settled <= rst_n;
+    settled <= active;
     primed  <= 1'b1;
+    if (!rst_n) reset_seen <= 1'b1;
   end
 
   wire push = in_valid && in_ready;
@@ -30,19 +38,19 @@ module lao_fifo_chk #(
 
   // OCCUPANCY
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!active) count <= COUNT_W'(DEPTH));
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!active) push |-> count < COUNT_W'(DEPTH));
 
   a_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) count < COUNT_W'(DEPTH) |-> in_ready);
+  assert property (@(posedge clk) disable iff (!active) count < COUNT_W'(DEPTH) |-> in_ready);
 
   a_valid_only_with_words :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> count != '0);
+  assert property (@(posedge clk) disable iff (!active) out_valid |-> count != '0);
 
   a_count_follows_push_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> count == $past(
+  assert property (@(posedge clk) disable iff (!active) settled |-> count == $past(
       count
   ) + COUNT_W'($past(
       push
@@ -51,14 +59,15 @@ module lao_fifo_chk #(
   )));
 
   a_empty_after_reset :
-  assert property (@(posedge clk) primed && !$past(rst_n) |-> count == '0 && !out_valid);
+  assert property (@(posedge clk)
+      primed && reset_seen && !$past(rst_n) |-> count == '0 && !out_valid);
 
   // ORDER
   // A queue beside the FIFO checks that words leave in the order they came, unchanged.
   logic [WIDTH-1:0] expected[$];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!active) begin
       expected.delete();
     end else begin
       if (pop) begin
