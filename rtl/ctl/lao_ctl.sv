@@ -29,7 +29,8 @@ module lao_ctl
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
 
   // RESET
-  // The port itself only gates the handshake outputs, so they fall with it.
+  // The port itself only gates the handshake outputs, so they fall with it. The registered copy
+  // gates them too, because the flops behind them are reset only at the edge after the port rises.
   logic rst_n_q;
 
   lao_reset #(

@@ -34,7 +34,7 @@ module lao_ctl_ofifo #(
   logic [        1:0] held;
   logic               pop;
 
-  assign axis.tvalid = port_rst_n && out_valid;
+  assign axis.tvalid = port_rst_n && rst_n && out_valid;
   assign axis.tdata  = out_word[63:0];
   assign axis.tlast  = out_word[64];
 

@@ -97,7 +97,7 @@ module lao_ctl_rec
   logic  dump_taken;
   dump_t dump_q;
 
-  assign dump_in.ready = port_rst_n && dump_open;
+  assign dump_in.ready = port_rst_n && rst_n && dump_open;
   assign dump_fire = dump_in.valid && dump_in.ready;
   assign dump_keep     = dump_fire && dump_in.dump.chan < CHAN_W'(NUM_CH) &&
                          rec_en[dump_in.dump.chan][0];
