@@ -17,7 +17,6 @@ module lao_ctl_chan
     input action_arg_t arg,
     input logic [TIME_W-1:0] time_now,
     input logic queue_empty,
-    input logic head_read,  // the evaluator reads this channel's queue head
 
     // EVENTS
     // The event structs are read in part.
@@ -357,7 +356,8 @@ module lao_ctl_chan
       code_idle     <= 1'b1;
       idle_low_seen <= 1'b0;
     end else begin
-      code_idle     <= stepped.state == ST_IDLE && !stepped.fl_valid && queue_empty && !head_read;
+      // A head read implies a queued command, so the queue count alone keeps code_idle low.
+      code_idle     <= stepped.state == ST_IDLE && !stepped.fl_valid && queue_empty;
       idle_low_seen <= !code_idle;
     end
   end

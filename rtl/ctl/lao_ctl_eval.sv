@@ -480,7 +480,6 @@ module lao_ctl_eval
         .arg             (arg),
         .time_now        (time_now),
         .queue_empty     (queue_count[c] == '0),
-        .head_read       (queue_read && pick_cmd_chan == CHAN_W'(c)),
         .cpl_take        (cpl_take[c]),
         .nco_rsp_valid   (nco_rsp_valid),
         .nco_rsp         (nco_rsp),
