@@ -33,8 +33,9 @@ BLOCK_PARAMS_reduced := ACQ_EN=0
 BLOCK_BUILD_reduced  := 01000361
 BLOCK_LISTS_default  := $(RTL_DIR)/builds/default.f
 
-# The NCO, replica, correlator and loop units exceed 40,000 cells at eight engines, so their blocks
-# are built and laid out with one engine.
+# The NCO, replica and correlator units exceed 40,000 cells at eight engines, so their blocks are
+# built and laid out with one engine. The loop unit is built with one engine too, although its
+# datapath does not shrink with the engines and it stays near 57,000 cells.
 BLOCK_PARAMS_nco  := NUM_ENGINES=1
 BLOCK_PARAMS_rep  := NUM_ENGINES=1
 BLOCK_PARAMS_corr := NUM_ENGINES=1
