@@ -159,4 +159,6 @@ module lao_trk_queue_fv
 
 endmodule
 
-bind lao_ram_1r1w lao_fv_peek #(.WIDTH(WIDTH)) u_peek (.word(mem[lao_trk_queue_fv.tracked_addr]));
+bind lao_ram_1r1w lao_fv_peek #(
+    .WIDTH(WIDTH)
+) u_peek (.word(g_array.mem[lao_trk_queue_fv.tracked_addr]));

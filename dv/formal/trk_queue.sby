@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang lao_pkg.sv lao_ram_1r1w.sv lao_trk_queue.sv lao_fv_peek.sv lao_trk_queue_fv.sv --top lao_trk_queue_fv -G DEPTH=4
+read_slang lao_pkg.sv lao_ram_1r1w.sv lao_trk_queue.sv lao_fv_peek.sv lao_trk_queue_fv.sv --top lao_trk_queue_fv -G DEPTH=4 -D LAO_RAM_ARRAY
 prep -top lao_trk_queue_fv
 
 [files]
