@@ -3,7 +3,8 @@
 # harness reaches the states its properties are about. A failed, undecided or timed-out task fails.
 # A bounded proof has a bmc task in place of the prove task, which passes only when no assertion
 # fails up to the depth that its .sby file states, and a reach task in place of the cover task,
-# a bounded check of the negated cover that must fail.
+# a bounded check of the negated cover that must fail, which the solver expects, so its run ends
+# with exit code 0 and a FAIL status.
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq nco_rsp nco_seq rep_axi trk_queue
@@ -19,7 +20,8 @@ define formal_task
 	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$(1)_$(2) $(1).sby $(2) \
 	  > $(FORMAL_BUILD)/$(1)_$(2).log 2>&1 || \
 	  { tail -20 $(FORMAL_BUILD)/$(1)_$(2).log; echo "formal $(1) $(2): FAIL"; exit 1; }
-	grep -q '^PASS' $(FORMAL_BUILD)/$(1)_$(2)/status || { echo "formal $(1) $(2): no PASS status"; exit 1; }
+	grep -q '^$(if $(filter reach,$(2)),FAIL,PASS)' $(FORMAL_BUILD)/$(1)_$(2)/status || \
+	  { echo "formal $(1) $(2): wrong status"; exit 1; }
 	$(if $(filter reach,$(2)),grep -q 'returned FAIL' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt || \
 	  { echo "formal $(1) $(2): no trace reached"; exit 1; })
 	$(if $(filter bmc,$(2)),grep -E 'Checking assertions in step|bmc3|[Dd]epth' $(FORMAL_BUILD)/$(1)_$(2)/logfile.txt | tail -1)

@@ -8,6 +8,7 @@ bmc: depth 410
 reach: mode bmc
 reach: depth 240
 reach: expect fail
+reach: aigsmt none
 
 [engines]
 bmc: abc bmc3
