@@ -314,7 +314,8 @@ result carries ``carr_freq = (F + d_b) mod 2^32`` and ``code_rate = R_b``.
 
 The corrections stay below L because of the range checks. The bin term needs ``time_at - t0`` below
 2^27: samples are at least three cycles apart and the longest search (eight steps of 256 passes of
-at most 164,400 cycles each, plus the captures) lasts fewer than 3.5 x 10^8 cycles.
+at most 164,400 cycles each, 3.37 x 10^8 cycles, plus eight captures of at most 1.6 x 10^7 cycles
+in all) lasts fewer than 3.6 x 10^8 cycles, which is at most 1.2 x 10^8 samples.
 
 Without a detection every handoff field (``code_chip``, ``code_frac``, ``carr_freq``, ``code_rate``
 and ``time_at``) is 0. The peak, second peak, delay and bin are reported in both cases.
