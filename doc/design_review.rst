@@ -147,3 +147,57 @@ Second review
      - Every dump carries the carrier frequency and code rate in force, and the loop processor
        reinitialises from the first dump's values.
      - ``test-top-review-mode-doppler``
+
+Review of the timing closure
+----------------------------
+
+The changes made to meet the clock (registered reset in every unit, outputs from flops, RAM macros,
+deeper pipelines in the loop processor, control evaluator, acquisition search, NCO answers and chip
+windows, and the new lock detector) were reviewed the same way, from the requirements and the
+documents only. Most findings are open in this release, and each open row is also a known issue in
+the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A reset pulse of one or two cycles reaches the logic through the two register stages after
+       the ports have opened again, so a transfer taken in the first cycle after it is dropped and
+       its response never comes.
+     - high
+     - ``rst_n`` must be held low for at least three cycles (interface specification, Reset).
+     - ``test-top-reset`` (reset lengths of 3 to 8 cycles)
+   * - Twenty-three channels start on one sample with retunes queued, and the acquisition of the
+       twenty-fourth detects on the same boundary. Its result waits 578 cycles for the evaluator,
+       and with the 64-sample start lead this passes the 256-sample handoff lead at 120 Msps. With
+       the stream held off the wait has no bound. The outcome of a handoff whose start sample has
+       passed is not specified.
+     - high
+     - Open. A longer handoff lead or a defined late-handoff rejection is needed.
+     - none yet
+   * - The handshake outputs are gated by the raw ``rst_n`` so that no transfer completes at E0, which
+       leaves a path from the ``rst_n`` port to eleven output ports. That path must fit the input and
+       output budgets at both corners, and the acquisition engine's layout misses hold on it.
+     - medium
+     - Open. Either the gate stays and the SDC names these paths with a reason, or the outputs are
+       cleared by a flop and a transfer completing at E0 is specified as abandoned.
+     - ``make pnr-acq`` (hold figures in the README)
+   * - A code write whose address is accepted a few cycles after the evaluation of a start command
+       on the same idle channel has begun is neither made to wait for nor refused, so the channel can
+       start on a half-loaded code.
+     - medium
+     - Open. The channel's code-write gate must close when its evaluation starts.
+     - none yet
+   * - A ``CMD`` write with only some byte strobes set has no specified outcome.
+     - low
+     - Open. The specification must say whether unstrobed bytes read as zero or the write is ignored.
+     - none yet
+   * - The longest acquisition search was stated as under 3.5 x 10^8 cycles, while eight steps of 256
+       passes plus the captures come to 3.52 x 10^8.
+     - low
+     - The bound is corrected to 3.6 x 10^8 cycles. The handoff range argument still holds.
+     - document only
