@@ -48,7 +48,7 @@ secondary lengths LS[k].
      - [31:16]
      - ``F1``
      - FLL gain, unsigned, 2^-16
-     - 8192
+     - 2048
    * - ``LOOP2``
      - [15:0]
      - ``C1``
@@ -77,8 +77,8 @@ secondary lengths LS[k].
    * - ``LOOP4``
      - [15:0]
      - ``PTH``
-     - phase lock threshold, mean abs(e), 2^-16 cycle
-     - 5461
+     - phase lock threshold, largest L2(a_sum) - L2(i_sum), unsigned 8.8
+     - 440
    * - ``LOOP4``
      - [31:16]
      - ``FTH``
@@ -88,7 +88,7 @@ secondary lengths LS[k].
      - [15:0]
      - ``CTH``
      - code lock threshold, mean abs(d), 2^-16 chip
-     - 9830
+     - 22938
    * - ``LOOP5``
      - [31:16]
      - ``SPTH``
@@ -100,15 +100,16 @@ secondary lengths LS[k].
      - reserved, read as written and ignored
      - 0
 
-As words, the reset values of ``LOOP0`` to ``LOOP5`` are 0x0BB7_07D5, 0x2000_22C0, 0x0000_0512,
-0x5005_8CA3, 0x0800_1555 and 0x2400_2666.
+As words, the reset values of ``LOOP0`` to ``LOOP5`` are 0x0BB7_07D5, 0x0800_22C0, 0x0000_0512,
+0x5005_8CA3, 0x0800_01B8 and 0x2400_599A.
 
-The reset values give a 10 Hz third-order PLL (a3 = 1.1, b3 = 2.4), an FLL that removes 1/8 of
-the measured frequency error per update (about 33 Hz) and a 5 Hz first-order carrier-aided DLL, all
+The reset values give a 10 Hz third-order PLL (a3 = 1.1, b3 = 2.4), an FLL that removes 1/32 of
+the measured frequency error per update (about 8 Hz) and a 5 Hz first-order carrier-aided DLL, all
 for 1 ms updates. Gains are per update, so for another update interval T they are recomputed by
 software as K1 = b3 w0 T, K2 = a3 w0^2 T^2, K3 = w0^3 T^3 and C1 = 4 Bn T / (1 + 2 Bn T). AID is
-2^22 / 116.5, the ratio of the E5 carrier to the chip rate. The lock thresholds are 1/12 cycle,
-1/32 cycle per update and 0.15 chip. ``SPTH`` is half the sideband discriminator output at a
+2^22 / 116.5, the ratio of the E5 carrier to the chip rate. The lock thresholds ask for a mean
+in-phase prompt of half the prompt length, a mean frequency error of 1/32 cycle per update and a
+mean code error of 0.35 chip (see Lock detectors and C/N0). ``SPTH`` is half the sideband discriminator output at a
 1/3-chip error for the reset ``OFF_SB`` of 64 (see Side-peak monitor).
 
 Channel state
@@ -164,7 +165,11 @@ with ``first`` set has reinitialised it.
      - 52 each
      - C/N0 sums
      - 0
-   * - ``pe_sum``, ``fe_sum``, ``ce_sum``
+   * - ``i_sum``
+     - 50
+     - in-phase prompt sum, signed
+     - 0
+   * - ``fe_sum``, ``ce_sum``
      - 32 each
      - lock detector sums
      - 0
@@ -172,10 +177,14 @@ with ``first`` set has reinitialised it.
      - 32
      - side-peak sum, signed
      - 0
-   * - ``plock``, ``flock``, ``clock``, ``locked``
+   * - ``plock``, ``clock``, ``locked``
      - 1 each
      - lock flags of the last window
      - 0
+   * - ``flock``
+     - 1
+     - frequency lock flag of the last window, FLL off while set
+     - 1
    * - ``synced``, ``hist``, ``hist_valid``
      - 1, 128, 128
      - secondary sync search
@@ -322,8 +331,9 @@ The errors are spread over the input count to give per-sample rates:
 Filters
 -------
 
-The FLL is on while ``flock`` is clear, so it pulls in until the first window that shows frequency
-lock. The carrier filter is
+The FLL is on while ``flock`` is clear. It is off in the first window after reinitialisation and
+comes on after a window that shows neither phase nor frequency lock, and it pulls in until the next
+window that shows either. The carrier filter is
 
 * ``w3 = sat40(w3 + ((K3 x e_n) >>> 16))``
 * ``w2 = sat40(w2 + (w3 >>> 16) + ((K2 x e_n) >>> 24) + fll)`` where ``fll = (F1 x f_n) >>> 16``
@@ -342,22 +352,65 @@ Afterwards ``phi_prev = phi``, ``mag_prev`` = M of P and ``prev_valid = 1``.
 Lock detectors and C/N0
 -----------------------
 
-Every computed update adds to the window, with M_P the magnitude of P:
+Every computed update adds to the window, with M_P the magnitude of P and I_P, Q_P its tap sums:
 
 * ``a_sum += M_P``, and ``d_sum += abs(M_P - mag_prev)`` when ``prev_valid`` was set before this
   update
-* ``pe_sum += abs(e)``, ``fe_sum += abs(f)``, ``ce_sum += abs(d)``
+* ``i_sum += I_P`` in the pilot stage and ``i_sum += abs(I_P) - abs(Q_P)`` in the Costas stage
+* ``fe_sum += abs(f)``, ``ce_sum += abs(d)``
 * ``win_cnt += 1``
 
 When ``win_cnt`` reaches W = 2^WL the window closes:
 
-* ``plock = (pe_sum >> WL) <= PTH``, ``flock = (fe_sum >> WL) <= FTH``,
-  ``clock = (ce_sum >> WL) <= CTH``
-* Lock is ``plock and clock``. If lock is set and ``locked`` was clear, a lock report is sent; if
-  lock is clear and ``locked`` was set, a loss report is sent. ``locked`` takes the lock value.
 * The C/N0 estimate is computed and reported (below).
 * The side-peak monitor decides (see Side-peak monitor).
+* ``plock`` is set when ``i_sum > 0`` and ``L2(a_sum) - L2(i_sum) <= PTH``,
+  ``flock = plock or (fe_sum >> WL) <= FTH`` and ``clock = (ce_sum >> WL) <= CTH``.
+* Lock is ``plock and clock`` in a window in which the side-peak monitor made no correction. If
+  lock is set and ``locked`` was clear, a lock report is sent; if lock is clear and ``locked`` was
+  set, a loss report is sent. ``locked`` takes the lock value.
 * Every window sum and count is cleared.
+
+The phase detector is a narrowband one. With the carrier locked the prompt stays on the I axis, so
+its in-phase sum grows with the magnitude sum, while on noise alone, or with the carrier slipping,
+the in-phase sum averages to zero. The Costas stage compares abs(I) with abs(Q) instead because the
+secondary chips still flip the sign. The ratio of the two sums is compared in the log domain, so
+the test needs no multiplier, and M_P carries the CORDIC gain of 1.6468. ``PTH`` = 440 therefore
+asks for a mean in-phase prompt of at least 0.5 of the mean prompt length, where a locked joint
+pilot channel at 35 dB-Hz gives about 0.8 and noise alone 0 with a standard deviation of about
+0.14 over 32 updates. A window in which the side-peak monitor fires never shows lock, so a channel
+on the nearest full-band side peak is not reported locked before it is corrected.
+
+Frequency lock follows phase lock. The old criterion alone, a mean abs(f) below 1/32 cycle, is never
+met below about 40 dB-Hz, which left the FLL on for good, and an FLL of the former 33 Hz gain moves
+the carrier far enough within one window to break phase lock at 35 dB-Hz. The reset ``F1`` is
+therefore 2048, an FLL of about 8 Hz that removes 1/32 of the frequency error per update.
+
+With the reset settings a joint pilot channel that starts on the signal reports lock at the close
+of its first window, and within two windows (64 updates) at 35 dB-Hz. ``PULL_IN`` must therefore
+be at least 64 for such a channel, and a margin of one more window (96) is recommended. The
+figures below were measured on the fixed-point loop with ``make model-lock`` (8 seeds, joint
+pilot tracking at 120 Msps with the 0.1-chip full-band spacing, starts on the true code phase and
+Doppler, or one third of a chip off for the side peak).
+
+.. list-table:: Lock detection with the reset settings
+   :header-rows: 1
+
+   * - case
+     - runs
+     - result
+   * - signal, 45 dB-Hz
+     - 8 x 300 dumps
+     - MEASURE
+   * - signal, 35 dB-Hz
+     - 8 x 300 dumps
+     - MEASURE
+   * - noise alone
+     - 8 x 300 dumps
+     - MEASURE
+   * - nearest side peak, 45 and 35 dB-Hz
+     - 8 x 100 dumps each
+     - MEASURE
 
 The C/N0 estimate compares the mean prompt magnitude A with the mean change D of the magnitude
 from one update to the next. For Gaussian noise of variance s^2 per component, the mean abs
@@ -483,7 +536,8 @@ channel, generation and time and leave in this order: sync, side peak, lock or l
    * - kind
      - value
    * - lock, loss
-     - [0] ``plock``, [1] ``flock``, [2] ``clock`` of the closing window
+     - [0] ``plock``, [1] ``flock``, [2] ``clock`` of the closing window, [3] side-peak correction in
+       that window
    * - sync
      - [6:0] delta
    * - side peak
@@ -507,8 +561,8 @@ A dump passes through these steps, each waiting for the results of the one befor
   pipeline)
 * six products, then d_n, then the two DLL products, then the aiding product (two-stage
   multiplier)
-* filter sums (4 cycles), and when a window closes four logarithms, two products and the side-peak
-  slew
+* filter sums (4 cycles), and when a window closes five logarithms, two products, the side-peak
+  slew and the lock decision
 * the secondary search, which reads the code once (2 cycles) and scores one hypothesis per cycle
 * state write, update, then the reports and symbols, one per cycle
 

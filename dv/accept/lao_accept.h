@@ -40,11 +40,11 @@ inline void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_
   const double bt = dll_bandwidth * seconds;
   const uint32_t c1 = word(4.0 * bt / (1.0 + 2.0 * bt), 65536.0);
   s.loop[0] = k1 | (k2 << 16);
-  s.loop[1] = k3 | (8192u << 16);
+  s.loop[1] = k3 | (2048u << 16);
   s.loop[2] = c1;
   s.loop[3] = 36003u | (window_log2 << 16) | (80u << 24);
-  s.loop[4] = 5461u | (2048u << 16);
-  s.loop[5] = 9830u | (9216u << 16);
+  s.loop[4] = 440u | (2048u << 16);
+  s.loop[5] = 22938u | (9216u << 16);
   s.loop[6] = 0;
   s.loop[7] = 0;
 }

@@ -177,30 +177,43 @@ void run_one(Bench& bench, const Setup& setup, Run& run) {
 // The release length counts 300 measurements from the lock report over 8 seeds. The short length
 // takes one seed and counts 6 measurements after 2 dumps from a start on the true phase, which
 // proves the harness and the bit-exact match but says little about the jitter itself.
+// +jitter_cn0 and +jitter_seed restrict a run to one level and one seed, so that the release
+// length can run as parallel processes. Each run prints a JITTER_RUN line that the combining step
+// of the make target reads.
 LAO_TEST(accept_jitter, "accept-jitter") {
   accept::line_buffered();
   const bool full = accept::full_length();
   const Setup setup = full ? Setup{10230, 300, 0, 700} : Setup{10230, 6, 2, 10};
+  const unsigned seed_only = static_cast<unsigned>(tb::plusarg_u64("jitter_seed", 0));
+  const unsigned cn0_only = static_cast<unsigned>(tb::plusarg_u64("jitter_cn0", 0));
   const unsigned seeds = full ? 8 : 1;
   if (full) bench.cycle_limit = UINT64_MAX;
 
   for (double cn0 : {45.0, 35.0}) {
+    if (cn0_only != 0 && cn0 != static_cast<double>(cn0_only)) continue;
     double rtl_power = 0.0, float_power = 0.0;
-    unsigned complete = 0;
+    unsigned complete = 0, runs = 0;
     for (unsigned seed = 1; seed <= seeds; ++seed) {
+      if (seed_only != 0 && seed != seed_only) continue;
       Run run{cn0, seed};
       run_one(bench, setup, run);
+      ++runs;
+      std::printf("JITTER_RUN cn0 %.0f seed %u complete %d rtl %.9f float %.9f rtl_bias %.9f float_bias %.9f\n", cn0,
+                  seed, run.complete ? 1 : 0, run.rtl_jitter, run.float_jitter, run.rtl_bias, run.float_bias);
       if (!run.complete) continue;
       ++complete;
       rtl_power += run.rtl_jitter * run.rtl_jitter;
       float_power += run.float_jitter * run.float_jitter;
     }
-    bench.check(complete == seeds, "C/N0 %.0f: %u of %u runs complete", cn0, complete, seeds);
+    bench.check(runs > 0, "C/N0 %.0f: no run selected", cn0);
+    bench.check(complete == runs, "C/N0 %.0f: %u of %u runs complete", cn0, complete, runs);
     if (complete == 0) continue;
     const double excess = 10.0 * std::log10(rtl_power / float_power);
     bench.note("JITTER C/N0 %.0f dB-Hz: RTL %.6f chip, float %.6f chip, excess %.2f dB over %u seeds",
                cn0, std::sqrt(rtl_power / complete), std::sqrt(float_power / complete), excess, complete);
-    bench.check(excess <= 1.0, "C/N0 %.0f: RTL jitter %.2f dB above the float model (limit 1 dB)", cn0,
-                excess);
+    if (seed_only == 0) {
+      bench.check(std::fabs(excess) <= 1.0, "C/N0 %.0f: RTL jitter %.2f dB from the float model (limit 1 dB)",
+                  cn0, excess);
+    }
   }
 }

@@ -77,3 +77,25 @@ accept-full: $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
 	  $(MAKE) --no-print-directory ACCEPT_LENGTH=full test-$$t || failed="$$failed $$t"; \
 	done; \
 	[ -z "$$failed" ] || { echo "accept-full failed:$$failed"; exit 1; }
+
+# Use case 1 at release length: one process per level and seed, ACCEPT_JOBS at a time, then the
+# 8-seed figures of both levels against the 1 dB bound. Every run also checks its dumps,
+# measurements and lock events bit-exactly against the fixed-point model.
+ACCEPT_JOBS        ?= 4
+JITTER_FULL_LEVELS := 45 35
+JITTER_FULL_SEEDS  := 1 2 3 4 5 6 7 8
+JITTER_FULL_DIR    := $(BUILD)/accept-full/accept-jitter
+JITTER_FULL_TIMEOUT ?= 172800
+
+.PHONY: accept-jitter-full
+accept-jitter-full: $(call accept_tb,one_engine)
+	rm -rf $(JITTER_FULL_DIR) && mkdir -p $(JITTER_FULL_DIR)
+	for c in $(JITTER_FULL_LEVELS); do for s in $(JITTER_FULL_SEEDS); do echo "$$c $$s"; done; done | \
+	  xargs -P $(ACCEPT_JOBS) -L 1 sh -c 'dir=$(JITTER_FULL_DIR)/cn0-$$0-seed-$$1; mkdir -p $$dir && cd $$dir && \
+	    begin=$$(date +%s); \
+	    timeout $(JITTER_FULL_TIMEOUT) $(call accept_tb,one_engine) +test=accept-jitter +seed=$$1 +length=full \
+	      +jitter_cn0=$$0 +jitter_seed=$$1 +verilator+seed+$$1 +verilator+rand+reset+2 \
+	      $(ACCEPT_PLUSARGS_one_engine) > run.log 2>&1; \
+	    echo "elapsed $$(( $$(date +%s) - begin )) s" >> run.log; true'
+	$(ROOT)/dv/accept/jitter_combine.py 8 $(JITTER_FULL_DIR)/*/run.log | tee $(JITTER_FULL_DIR)/jitter.log
+	grep -q '^PASSED$$' $(JITTER_FULL_DIR)/jitter.log

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <atomic>
 #include <cmath>
 #include <cstdio>
@@ -141,6 +142,7 @@ int main(int argc, char** argv) {
   int seeds = argc > 1 ? std::atoi(argv[1]) : 8;
   int dumps_after_lock = argc > 2 ? std::atoi(argv[2]) : 300;
   int settle = argc > 3 ? std::atoi(argv[3]) : 0;
+  unsigned threads = argc > 4 ? unsigned(std::max(1, std::atoi(argv[4]))) : 2u;
   const double levels[2] = {45.0, 35.0};
 
   std::vector<Run> runs;
@@ -150,7 +152,6 @@ int main(int argc, char** argv) {
 
   std::atomic<size_t> next(0);
   std::vector<std::thread> workers;
-  unsigned threads = std::max(1u, std::thread::hardware_concurrency());
   for (unsigned t = 0; t < threads; ++t) {
     workers.emplace_back([&]() {
       for (size_t i = next++; i < runs.size(); i = next++) run_one(runs[i], dumps_after_lock, settle);

@@ -10,6 +10,7 @@ namespace lao {
 namespace {
 
 constexpr double TWO_PI = 6.283185307179586476925286766559;
+constexpr double CORDIC_GAIN = 1.6467602581210656;
 
 double wrap_cycle(double a) { return a - std::floor(a + 0.5); }
 
@@ -35,7 +36,7 @@ FloatTracker::FloatTracker(const ChannelSettings& settings, const ChannelCodes& 
   aid_ = (settings.loop[3] & 0xFFFFu) / 4194304.0;
   int wl = int((settings.loop[3] >> 16) & 15u);
   window_ = 1 << (wl > 8 ? 8 : wl);
-  pth_ = (settings.loop[4] & 0xFFFFu) / 65536.0;
+  pth_ = (settings.loop[4] & 0xFFFFu) / 256.0;
   fth_ = (settings.loop[4] >> 16) / 65536.0;
   cth_ = (settings.loop[5] & 0xFFFFu) / 65536.0;
   half_spacing_ = settings.off_fb / 256.0;
@@ -102,15 +103,16 @@ void FloatTracker::update() {
   pending_rate_ = rate;
 
   // Lock window
-  pe_sum_ += std::abs(e);
+  a_sum_ += std::abs(taps_[1]);
+  i_sum_ += taps_[1].real();
   fe_sum_ += std::abs(f);
   ce_sum_ += std::abs(d);
   if (++win_cnt_ >= window_) {
-    plock_ = pe_sum_ / window_ <= pth_;
-    flock_ = fe_sum_ / window_ <= fth_;
+    plock_ = i_sum_ > 0.0 && std::log2(CORDIC_GAIN * a_sum_ / i_sum_) <= pth_;
+    flock_ = plock_ || fe_sum_ / window_ <= fth_;
     locked_ = plock_ && ce_sum_ / window_ <= cth_;
     win_cnt_ = 0;
-    pe_sum_ = fe_sum_ = ce_sum_ = 0.0;
+    a_sum_ = i_sum_ = fe_sum_ = ce_sum_ = 0.0;
   }
   prev_valid_ = true;
   phi_prev_ = phi;

@@ -76,8 +76,8 @@ class FloatTracker {
   bool prev_valid_ = false;
   double phi_prev_ = 0.0;
   int win_cnt_ = 0;
-  double pe_sum_ = 0.0, fe_sum_ = 0.0, ce_sum_ = 0.0;
-  bool plock_ = false, flock_ = false, locked_ = false;
+  double a_sum_ = 0.0, i_sum_ = 0.0, fe_sum_ = 0.0, ce_sum_ = 0.0;
+  bool plock_ = false, flock_ = true, locked_ = false;
 
   std::vector<FloatDump> dumps_;
   std::vector<FloatMeas> meas_;

@@ -112,6 +112,7 @@ void LoopModel::reinitialise(LoopState& st, const Dump& dump) {
   st.last_carr = dump.carr_freq;
   st.last_rate = dump.code_rate;
   st.stage = dump.sec_wipe;
+  st.flock = true;
 }
 
 void LoopModel::sum_symbols(LoopState& st, const Dump& dump, const ChannelSettings& settings, LoopOutput& out) {
@@ -297,7 +298,8 @@ LoopOutput LoopModel::process(const Dump& dump, const ChannelSettings& settings,
     int64_t change = prompt.magnitude - st.mag_prev;
     st.d_sum += uint64_t(change < 0 ? -change : change);
   }
-  st.pe_sum += uint32_t(e < 0 ? -e : e);
+  int64_t prompt_i = tap_i[prompt_tap], prompt_q = tap_q[prompt_tap];
+  st.i_sum += pilot ? prompt_i : (prompt_i < 0 ? -prompt_i : prompt_i) - (prompt_q < 0 ? -prompt_q : prompt_q);
   st.fe_sum += uint32_t(f < 0 ? -f : f);
   st.ce_sum += uint32_t(d < 0 ? -d : d);
   st.win_cnt++;
@@ -315,21 +317,11 @@ LoopOutput LoopModel::process(const Dump& dump, const ChannelSettings& settings,
   Report lock_report{};
   bool lock_report_valid = false;
   if (st.win_cnt >= window) {
-    st.plock = (st.pe_sum >> gains.wl) <= gains.pth;
-    st.flock = (st.fe_sum >> gains.wl) <= gains.fth;
-    st.clock = (st.ce_sum >> gains.wl) <= gains.cth;
-    bool lock = st.plock && st.clock;
-    uint32_t bits = (st.plock ? 1u : 0u) | (st.flock ? 2u : 0u) | (st.clock ? 4u : 0u);
-    if (lock != st.locked) {
-      lock_report = {dump.chan, dump.gen, lock ? REPORT_LOCK : REPORT_LOSS, bits, dump.time};
-      lock_report_valid = true;
-    }
-    st.locked = lock;
-
     int64_t x = 2 * (int64_t(loop::log2_88(st.a_sum)) - int64_t(loop::log2_88(st.d_sum))) + 5795 -
                 int64_t(loop::log2_88(n)) - int64_t(loop::log2_88(dump.code_rate)) + 8192;
     st.cn0 = uint16_t(loop::clamp((x * 49321) >> 14, 0, 65535));
 
+    st.side = false;
     if (st.sp_cnt == window) {
       int32_t m = st.sp_sum >> gains.wl;
       int32_t abs_m = m < 0 ? -m : m;
@@ -342,14 +334,30 @@ LoopOutput LoopModel::process(const Dump& dump, const ChannelSettings& settings,
         out.update.slew = int32_t(m < 0 ? -step : step);
         out.update.half_cycle = (k % 2) != 0;
         out.reports.push_back({dump.chan, dump.gen, REPORT_SIDE, uint32_t(int32_t(m < 0 ? -k : k)), dump.time});
+        st.side = true;
       }
     }
+
+    int64_t margin = int64_t(loop::log2_88(st.a_sum)) - int64_t(loop::log2_88(uint64_t(st.i_sum > 0 ? st.i_sum : 0)));
+    st.plock = st.i_sum > 0 && margin <= gains.pth;
+    st.phase_margin = int32_t(st.i_sum > 0 ? margin : 99999);
+    st.code_mean = st.ce_sum >> gains.wl;
+    st.side_mean = st.sp_cnt == window ? st.sp_sum >> gains.wl : 0;
+    st.flock = st.plock || (st.fe_sum >> gains.wl) <= gains.fth;
+    st.clock = (st.ce_sum >> gains.wl) <= gains.cth;
+    bool lock = st.plock && st.clock && !st.side;
+    uint32_t bits = (st.plock ? 1u : 0u) | (st.flock ? 2u : 0u) | (st.clock ? 4u : 0u) | (st.side ? 8u : 0u);
+    if (lock != st.locked) {
+      lock_report = {dump.chan, dump.gen, lock ? REPORT_LOCK : REPORT_LOSS, bits, dump.time};
+      lock_report_valid = true;
+    }
+    st.locked = lock;
 
     st.win_cnt = 0;
     st.sp_cnt = 0;
     st.a_sum = 0;
     st.d_sum = 0;
-    st.pe_sum = 0;
+    st.i_sum = 0;
     st.fe_sum = 0;
     st.ce_sum = 0;
     st.sp_sum = 0;

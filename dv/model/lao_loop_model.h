@@ -55,9 +55,14 @@ struct LoopState {
   int64_t ext_sum[NUM_TAPS][2] = {};
   uint32_t win_cnt = 0, sp_cnt = 0;
   uint64_t a_sum = 0, d_sum = 0;
-  uint32_t pe_sum = 0, fe_sum = 0, ce_sum = 0;
+  int64_t i_sum = 0;
+  uint32_t fe_sum = 0, ce_sum = 0;
   int32_t sp_sum = 0;
   bool plock = false, flock = false, clock = false, locked = false;
+  bool side = false;
+  int32_t phase_margin = 0;                         // of the last window, for diagnostics
+  uint32_t code_mean = 0;
+  int32_t side_mean = 0;
   bool synced = false;
   bool hist[128] = {}, hist_valid[128] = {};
   bool sym_open[2] = {};

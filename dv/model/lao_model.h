@@ -38,8 +38,8 @@ struct ChannelSettings {
   uint8_t off_fb = 13, off_sb = 64, off_vel = 64;
   uint8_t n_int = 1, n_ext = 1;
   bool sync_en = true, data_en = false;
-  uint32_t loop[8] = {2005u | (2999u << 16), 8896u | (8192u << 16), 1298u, 36003u | (5u << 16) | (80u << 24),
-                      5461u | (2048u << 16), 9830u | (9216u << 16), 0u, 0u};
+  uint32_t loop[8] = {2005u | (2999u << 16), 8896u | (2048u << 16), 1298u, 36003u | (5u << 16) | (80u << 24),
+                      440u | (2048u << 16), 22938u | (9216u << 16), 0u, 0u};
   uint16_t pull_in = 0;
   uint64_t start = 0;
   uint32_t carr_phase = 0;

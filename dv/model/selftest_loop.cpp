@@ -56,14 +56,14 @@ void test_reset_gains() {
   double bn_dll = 5.0;
   check(std::abs(gains.c1 - 4.0 * bn_dll * update / (1.0 + 2.0 * bn_dll * update) * 65536.0) <= 1.0,
         "C1 for a 5 Hz DLL");
-  check(gains.c2 == 0 && gains.f1 == 8192, "first-order DLL and FLL gain");
+  check(gains.c2 == 0 && gains.f1 == 2048, "first-order DLL and FLL gain");
   check(std::abs(gains.aid - 4194304.0 / 116.5) <= 1.0, "carrier aiding ratio");
   check(gains.wl == 5 && gains.sync_th == 80, "window and sync threshold");
-  check(std::abs(gains.pth - 65536.0 / 12.0) <= 1.0 && std::abs(gains.fth - 65536.0 / 32.0) <= 1.0 &&
-            std::abs(gains.cth - 0.15 * 65536.0) <= 1.0,
+  check(std::abs(gains.pth - 256.0 * std::log2(1.6467602581 / 0.5)) <= 1.0 &&
+            std::abs(gains.fth - 65536.0 / 32.0) <= 1.0 && std::abs(gains.cth - 0.35 * 65536.0) <= 1.0,
         "lock thresholds");
 
-  const uint32_t words[6] = {0x0BB707D5u, 0x200022C0u, 0x00000512u, 0x50058CA3u, 0x08001555u, 0x24002666u};
+  const uint32_t words[6] = {0x0BB707D5u, 0x080022C0u, 0x00000512u, 0x50058CA3u, 0x080001B8u, 0x2400599Au};
   bool same = true;
   for (int n = 0; n < 6; ++n) same = same && reset.loop[n] == words[n];
   check(same && reset.loop[6] == 0 && reset.loop[7] == 0, "reset loop words");
@@ -269,7 +269,7 @@ int count_reports(const Outcome& out, lao::ReportKind kind) {
   return count;
 }
 
-// The FLL holds the PLL back until phase lock, so pull-in takes a few hundred updates.
+// Noiseless pull-in from a small code and Doppler offset
 void test_tracking() {
   Scenario scenario;
   scenario.noise = false;

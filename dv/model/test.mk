@@ -26,10 +26,27 @@ test-model:
 JITTER_SEEDS  ?= 8
 JITTER_DUMPS  ?= 300
 JITTER_SETTLE ?= 0
+MODEL_JOBS    ?= 2
 
 .PHONY: model-jitter
 model-jitter:
 	mkdir -p $(BUILD)/model/jitter
 	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_SOURCES) $(MODEL_DIR)/jitter.cpp -o $(BUILD)/model/jitter/jitter
-	cd $(BUILD)/model/jitter && ./jitter $(JITTER_SEEDS) $(JITTER_DUMPS) $(JITTER_SETTLE) 2>&1 | tee jitter.log
+	cd $(BUILD)/model/jitter && ./jitter $(JITTER_SEEDS) $(JITTER_DUMPS) $(JITTER_SETTLE) $(MODEL_JOBS) 2>&1 | tee jitter.log
 	grep -q '^PASSED$$' $(BUILD)/model/jitter/jitter.log
+
+# Lock detection with the reset settings: joint pilot runs at 45 and 35 dB-Hz, noise alone and
+# starts on the nearest full-band side peak, on the fixed-point loop. Long, so not part of TESTS.
+LOCK_SEEDS        ?= 8
+LOCK_SIGNAL_DUMPS ?= 300
+LOCK_NOISE_DUMPS  ?= 300
+LOCK_SIDE_DUMPS   ?= 100
+LOCK_BOUND        ?= 64
+
+.PHONY: model-lock
+model-lock:
+	mkdir -p $(BUILD)/model/lock
+	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_SOURCES) $(MODEL_DIR)/lock.cpp -o $(BUILD)/model/lock/lock
+	cd $(BUILD)/model/lock && ./lock $(LOCK_SEEDS) $(LOCK_SIGNAL_DUMPS) $(LOCK_NOISE_DUMPS) $(LOCK_SIDE_DUMPS) \
+	  $(MODEL_JOBS) $(LOCK_BOUND) 2>&1 | tee lock.log
+	grep -q '^PASSED$$' $(BUILD)/model/lock/lock.log

@@ -120,11 +120,11 @@ void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_log2) {
   };
   const double bt = 5.0 * seconds;
   s.loop[0] = word(2.4 * w0 * seconds, 65536.0) | (word(1.1 * w0 * w0 * seconds * seconds, 16777216.0) << 16);
-  s.loop[1] = word(std::pow(w0 * seconds, 3.0), kTwo32) | (8192u << 16);
+  s.loop[1] = word(std::pow(w0 * seconds, 3.0), kTwo32) | (2048u << 16);
   s.loop[2] = word(4.0 * bt / (1.0 + 2.0 * bt), 65536.0);
   s.loop[3] = 36003u | (window_log2 << 16) | (80u << 24);
-  s.loop[4] = 5461u | (2048u << 16);
-  s.loop[5] = 9830u | (9216u << 16);
+  s.loop[4] = 440u | (2048u << 16);
+  s.loop[5] = 22938u | (9216u << 16);
   s.loop[6] = 0;
   s.loop[7] = 0;
 }
@@ -237,7 +237,7 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
   for (unsigned chan = 0; chan < errors.size(); ++chan) {
     lao::ChannelSettings s = on_signal(generator, sec_len, start + 7 * chan, kSampleRate, errors[chan], 0.0);
     loop_gains(s, epoch_seconds, 3);
-    s.loop[5] = 9830u | (spth << 16);
+    s.loop[5] = 22938u | (spth << 16);
     s.off_fb = 13;
     s.off_sb = off_sb;
     tests::load_codes(bench, chan, codes);

@@ -17,10 +17,10 @@ constexpr double kSamplesPerEpoch = 4400.0;
 // Reset loop settings with a window of four updates, so lock can be declared within a short run.
 void loop_settings(lao::ChannelSettings& s) {
   s.loop[0] = (2999u << 16) | 2005u;
-  s.loop[1] = (8192u << 16) | 8896u;
+  s.loop[1] = (2048u << 16) | 8896u;
   s.loop[2] = 1298u;
   s.loop[3] = (80u << 24) | (2u << 16) | 36003u;
-  s.loop[4] = (2048u << 16) | 5461u;
+  s.loop[4] = (2048u << 16) | 440u;
   s.loop[5] = (9216u << 16) | 6554u;
   s.loop[6] = 0;
   s.loop[7] = 0;

@@ -185,6 +185,11 @@ module lao_trk_core
   logic [2:0] lock_rpt_kind;
   logic [31:0] lock_rpt_value;
   logic cn0_rpt_set;
+  logic [3:0] prompt_tap;  // position in the pilot tap list
+  logic plock;
+  logic flock;
+  logic clock;
+  logic locked;
   logic [2:0] cn0_rpt_kind;
   logic [31:0] cn0_rpt_value;
 
@@ -210,6 +215,8 @@ module lao_trk_core
 
   lao_trk_lock u_lock (
     .clk           (clk),
+    .prompt_step   (state == S_PREP),
+    .term_step     (state == S_NORM),
     .window_step   (state == S_FILT4),
     .log_step      (state == S_LOG),
     .cn0_step      (state == S_SIDE),
@@ -218,14 +225,20 @@ module lao_trk_core
     .log_done      (log_done),
     .coef          (coef),
     .st            (st),
+    .pilot         (pilot),
+    .prompt        (taps_in[prompt_tap]),
     .mag_prompt    (mag[0]),
-    .err_phase     (err_phase),
     .err_freq      (err_freq),
     .d_main        (d_main),
     .n_in          (n_in),
     .code_rate     (head.code_rate),
     .cn0_prod      (prod[9]),
+    .side_fire     (side_fire),
     .st_lock       (st_lock),
+    .plock         (plock),
+    .flock         (flock),
+    .clock         (clock),
+    .locked        (locked),
     .cn0_x         (cn0_x),
     .lock_rpt_set  (lock_rpt_set),
     .lock_rpt_kind (lock_rpt_kind),
@@ -241,6 +254,7 @@ module lao_trk_core
     mode_b      = cfg.mode == MODE_E5B;
     pilot_code  = mode_b ? 2'(CODE_BQ) : 2'(CODE_AQ);
     prompt_full = pilot && joint;
+    prompt_tap  = prompt_full ? 4'd1 : (mode_b ? 4'd7 : 4'd4);
     sync_needed = cfg.sync_en && !cfg.sec_valid && !st.synced && !pilot;
     for (int s = 0; s < SEC_MAX; s++) begin
       ls_mask[s] = SECLEN_W'(s) < cfg.sec_len[pilot_code];
@@ -601,6 +615,10 @@ module lao_trk_core
       end
 
       S_SLEW: begin
+        st.plock  <= plock;
+        st.flock  <= flock;
+        st.clock  <= clock;
+        st.locked <= locked;
         if (side_fire) begin
           upd.half_cycle <= side_mult[0];
           upd.slew          <= (prod[11] > (PROD_W'(1) << 24)) ?

@@ -33,6 +33,7 @@ module lao_trk_load
       st_loaded.last_carr = head.carr_freq;
       st_loaded.last_rate = head.code_rate;
       st_loaded.stage     = head.sec_wipe;
+      st_loaded.flock     = 1'b1;
     end
     if (head.sec_wipe != st_loaded.stage) begin
       st_loaded.stage      = head.sec_wipe;

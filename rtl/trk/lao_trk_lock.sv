@@ -6,10 +6,12 @@ module lao_trk_lock
   input logic clk,
 
   // STEPS
+  input  logic prompt_step,  // prompt taps held, in-phase term taken
+  input  logic term_step,
   input  logic window_step,  // filter sums written, window sums advance
   input  logic log_step,
   input  logic cn0_step,
-  input  logic report_step,
+  input  logic report_step,  // side-peak decision known, lock decided
   input  logic win_close,
   output logic log_done,
 
@@ -19,16 +21,22 @@ module lao_trk_lock
   input coef_t                    coef,
   /* verilator lint_on UNUSEDSIGNAL */
   input trk_state_t               st,
+  input logic                     pilot,
+  input sum_t                     prompt,
   input logic        [ MAG_W-1:0] mag_prompt,
-  input logic signed [ ANG_W-1:0] err_phase,
   input logic signed [ ANG_W-1:0] err_freq,
   input logic signed [ ANG_W+1:0] d_main,
   input logic        [ECNT_W-1:0] n_in,
   input logic        [RATE_W-1:0] code_rate,
   input logic signed [PROD_W-1:0] cn0_prod,
+  input logic                     side_fire,
 
   // RESULTS
-  output trk_state_t         st_lock,         // st with the lock fields of this update
+  output trk_state_t         st_lock,         // st with the window sums of this update
+  output logic               plock,
+  output logic               flock,
+  output logic               clock,
+  output logic               locked,
   output logic signed [19:0] cn0_x,
   output logic               lock_rpt_set,
   output logic        [ 2:0] lock_rpt_kind,
@@ -39,56 +47,52 @@ module lao_trk_lock
 );
 
   localparam int unsigned CN0_CONST = 5795;
+  localparam int unsigned NUM_LOGS = 5;
 
+  logic [SUM_W-1:0] prompt_i;
+  logic [SUM_W-1:0] prompt_q;
+  logic signed [SUM_W+1:0] i_term;  // in-phase prompt, or abs(I) - abs(Q) in the Costas stage
   logic [ASUM_W-1:0] a_final;
   logic [ASUM_W-1:0] d_final;
+  logic signed [ISUM_W-1:0] i_final;
+  logic freq_ok;
+  logic code_ok;
   logic [2:0] log_idx;
-  logic [15:0] log_val[4];
+  logic [15:0] log_val[NUM_LOGS];
   logic [15:0] cn0;
 
-  logic signed [ANG_W:0] abs_phase;
   logic [ASUM_W-1:0] a_next;
   logic [ASUM_W-1:0] d_next;
-  logic [LSUM_W-1:0] pe_next;
+  logic signed [ISUM_W-1:0] i_next;
   logic [LSUM_W-1:0] fe_next;
   logic [LSUM_W-1:0] ce_next;
   logic [MAG_W-1:0] mag_change;
-  logic lock_now;
+  logic signed [16:0] phase_margin;
   logic plock_now;
-  logic flock_now;
-  logic clock_now;
+  logic lock_now;
   logic [63:0] log_in;
 
-  // WINDOW SUMS AND DETECTORS
+  // WINDOW SUMS
   always_comb begin
     mag_change = (mag_prompt >= st.mag_prev) ? mag_prompt - st.mag_prev : st.mag_prev - mag_prompt;
     a_next = st.a_sum + ASUM_W'(mag_prompt);
     d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change) : '0);
-    abs_phase = (err_phase < 0) ? -(ANG_W + 1)'(err_phase) : (ANG_W + 1)'(err_phase);
-    pe_next = st.pe_sum + LSUM_W'(abs_phase);
+    i_next = st.i_sum + ISUM_W'(i_term);
     fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
     ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
-    plock_now = (pe_next >> coef.wl) <= LSUM_W'(coef.pth);
-    flock_now = (fe_next >> coef.wl) <= LSUM_W'(coef.fth);
-    clock_now = (ce_next >> coef.wl) <= LSUM_W'(coef.cth);
-    lock_now = plock_now && clock_now;
 
     st_lock = st;
     st_lock.mag_prev = mag_prompt;
     if (win_close) begin
       st_lock.a_sum  = '0;
       st_lock.d_sum  = '0;
-      st_lock.pe_sum = '0;
+      st_lock.i_sum  = '0;
       st_lock.fe_sum = '0;
       st_lock.ce_sum = '0;
-      st_lock.plock  = plock_now;
-      st_lock.flock  = flock_now;
-      st_lock.clock  = clock_now;
-      st_lock.locked = lock_now;
     end else begin
       st_lock.a_sum  = a_next;
       st_lock.d_sum  = d_next;
-      st_lock.pe_sum = pe_next;
+      st_lock.i_sum  = i_next;
       st_lock.fe_sum = fe_next;
       st_lock.ce_sum = ce_next;
     end
@@ -97,32 +101,58 @@ module lao_trk_lock
       3'd0:    log_in = 64'(a_final);
       3'd1:    log_in = 64'(d_final);
       3'd2:    log_in = 64'(n_in);
-      default: log_in = 64'(code_rate);
+      3'd3:    log_in = 64'(code_rate);
+      default: log_in = (i_final > 0) ? 64'(i_final) : '0;
     endcase
   end
 
-  assign log_done      = log_idx == 3'd4;
-  assign lock_rpt_set  = window_step && win_close && (lock_now != st.locked);
+  // DETECTORS
+  // The phase detector compares the in-phase prompt sum with the magnitude sum in the log domain,
+  // so that it needs no multiplier. A side peak found in the same window holds lock off.
+  always_comb begin
+    phase_margin = 17'(log_val[0]) - 17'(log_val[4]);
+    plock_now    = (i_final > 0) && (phase_margin <= $signed(17'(coef.pth)));
+    lock_now     = plock_now && code_ok && !side_fire;
+  end
+
+  assign log_done      = log_idx == 3'(NUM_LOGS);
+  assign lock_rpt_set  = report_step && (lock_now != st.locked);
   assign cn0_rpt_set   = report_step;
   assign cn0_rpt_kind  = RPT_CN0;
   assign cn0_rpt_value = {16'd0, cn0};
+  assign plock         = plock_now;
+  assign flock         = plock_now || freq_ok;
+  assign clock         = code_ok;
+  assign locked        = lock_now;
 
-  // WINDOW CLOSE, LOGARITHMS AND ESTIMATE
+  // PROMPT TERM, WINDOW CLOSE, LOGARITHMS AND ESTIMATE
   always_ff @(posedge clk) begin
+    if (prompt_step) begin
+      prompt_i <= (pilot || !prompt.i[SUM_W-1]) ? prompt.i : -prompt.i;
+      prompt_q <= (pilot || !prompt.q[SUM_W-1]) ? prompt.q : -prompt.q;
+    end
+
+    if (term_step) begin
+      if (pilot) begin
+        i_term <= (SUM_W + 2)'($signed(prompt_i));
+      end else begin
+        i_term <= $signed({2'b00, prompt_i}) - $signed({2'b00, prompt_q});
+      end
+    end
+
     if (window_step) begin
       a_final <= a_next;
       d_final <= d_next;
+      i_final <= i_next;
+      freq_ok <= (fe_next >> coef.wl) <= LSUM_W'(coef.fth);
+      code_ok <= (ce_next >> coef.wl) <= LSUM_W'(coef.cth);
       log_idx <= '0;
-      if (win_close) begin
-        lock_rpt_kind  <= lock_now ? RPT_LOCK : RPT_LOSS;
-        lock_rpt_value <= {29'd0, clock_now, flock_now, plock_now};
-      end
     end
 
     if (log_step) begin
       log_idx <= log_idx + 1'b1;
-      if (log_idx < 3'd4) begin
-        log_val[log_idx[1:0]] <= log2_q88(log_in);
+      if (log_idx < 3'(NUM_LOGS)) begin
+        log_val[log_idx] <= log2_q88(log_in);
       end else begin
         cn0_x <= 20'sd2 * (20'(log_val[0]) - 20'(log_val[1])) + 20'(CN0_CONST) -
                  20'(log_val[2]) - 20'(log_val[3]) + 20'sd8192;
@@ -137,6 +167,11 @@ module lao_trk_lock
       end else begin
         cn0 <= 16'(cn0_prod >>> 14);
       end
+    end
+
+    if (report_step) begin
+      lock_rpt_kind  <= lock_now ? RPT_LOCK : RPT_LOSS;
+      lock_rpt_value <= {28'd0, side_fire, code_ok, plock_now || freq_ok, plock_now};
     end
   end
 

@@ -17,6 +17,7 @@ package lao_trk_pkg;
   localparam int unsigned WCNT_W = 9;
   localparam int unsigned ASUM_W = 52;
   localparam int unsigned LSUM_W = 32;
+  localparam int unsigned ISUM_W = 50;  // in-phase prompt sum, signed
   localparam int unsigned NUM_PILOT_TAPS = 9;
   localparam int unsigned SEC_MAX = 128;
   localparam int unsigned CORDIC_STAGES = 14;
@@ -66,7 +67,7 @@ package lao_trk_pkg;
     logic [WCNT_W-1:0]         sp_cnt;
     logic [ASUM_W-1:0]         a_sum;
     logic [ASUM_W-1:0]         d_sum;
-    logic [LSUM_W-1:0]         pe_sum;
+    logic signed [ISUM_W-1:0]  i_sum;
     logic [LSUM_W-1:0]         fe_sum;
     logic [LSUM_W-1:0]         ce_sum;
     logic signed [LSUM_W-1:0]  sp_sum;

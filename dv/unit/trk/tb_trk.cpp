@@ -14,8 +14,10 @@ const uint32_t kCodeRate = 1u << 30;        // 0.25 chip per sample
 const double kSampleRate = 40.92e6;
 const double kWord = 4294967296.0;
 const int kSecLen[4] = {20, 100, 4, 100};
-const uint32_t kLoopReset[8] = {0x0BB707D5u, 0x200022C0u, 0x00000512u, 0x50058CA3u,
-                                0x08001555u, 0x24002666u, 0u, 0u};
+const uint32_t kLoopReset[8] = {0x0BB707D5u, 0x080022C0u, 0x00000512u, 0x50058CA3u,
+                                0x080001B8u, 0x2400599Au, 0u, 0u};
+const int kWatchRound = 240;                 // after the reset round, with 90 rounds left
+const int kLockBound = 64;                   // dumps, from the loop note
 
 struct Channel {
   trk::Settings set;
@@ -32,6 +34,9 @@ struct Channel {
   int sec_offset;                                  // true index minus replica index, pilot period
   double amplitude, noise;
   int data_bits[2];
+  // lock watch of a weak or absent signal
+  int watch;                                       // 0 none, 1 must lock, 2 must never lock
+  int dumps, lock_at;
   // update waiting for its boundary
   bool pending;
   trk::Update pending_upd;
@@ -104,7 +109,19 @@ void start_channel(int ch, int mode, bool sync_en, bool sec_valid, bool data_en,
   // 45 dB-Hz at 1 ms
   c.noise = 8.0 * std::sqrt(double(kSamples));
   c.amplitude = c.noise * std::sqrt(2.0 * std::pow(10.0, 4.5) * 1e-3);
+  c.watch = 0;
+  c.dumps = 0;
+  c.lock_at = 0;
   restarts++;
+}
+
+// Joint pilot tracking of a composite signal at 35 dB-Hz, half of it in the pilots that the
+// full-band prompt sees, or of noise alone. Both start on the true code phase and Doppler.
+void start_watched(int ch, bool signal) {
+  Channel &c = chans[ch];
+  start_channel(ch, 0, false, true, false, 1, 0.0, 0.0);
+  c.amplitude = signal ? c.noise * std::sqrt(2.0 * 0.5 * std::pow(10.0, 3.5) * 1e-3) : 0.0;
+  c.watch = signal ? 1 : 2;
 }
 
 // Restarts a channel at the edges of the arithmetic: a noise-free signal against the top of the
@@ -177,6 +194,26 @@ void make_dump(int ch) {
   for (int k = 0; k < 4; k++) d.sec_idx[k] = c.sec_idx[k];
   d.carr_freq = c.carr_freq;
   d.code_rate = c.code_rate;
+  // The early, prompt and late taps of one band share noise as their replicas overlap, which keeps
+  // the code discriminator noise near that of a real correlator.
+  double noise_i[13], noise_q[13];
+  for (int t = 0; t < 13; t++) {
+    noise_i[t] = gauss(rng);
+    noise_q[t] = gauss(rng);
+  }
+  auto correlate = [&](double *z, int first, double r1, double r2) {
+    const double l22 = std::sqrt(1.0 - r1 * r1);
+    const double l32 = (r1 - r2 * r1) / l22;
+    const double l33 = std::sqrt(1.0 - r2 * r2 - l32 * l32);
+    const double e = z[first], p = z[first + 1], l = z[first + 2];
+    z[first + 1] = r1 * e + l22 * p;
+    z[first + 2] = r2 * e + l32 * p + l33 * l;
+  };
+  for (double *z : {noise_i, noise_q}) {
+    correlate(z, 1, corr_fullband(h_fb), corr_fullband(2.0 * h_fb));
+    correlate(z, 5, corr_sideband(h_sb), corr_sideband(2.0 * h_sb));
+    correlate(z, 8, corr_sideband(h_sb), corr_sideband(2.0 * h_sb));
+  }
   for (int t = 0; t < 13; t++) {
     double g;
     if (t <= 4) {
@@ -189,8 +226,8 @@ void make_dump(int ch) {
       g = 0.5 * (t == 11 ? data_a : data_b) * corr_sideband(tau);
     }
     double a = c.amplitude * atten * g;
-    double re = a * std::cos(2 * M_PI * phase_err) + c.noise * gauss(rng);
-    double im = a * std::sin(2 * M_PI * phase_err) + c.noise * gauss(rng);
+    double re = a * std::cos(2 * M_PI * phase_err) + c.noise * noise_i[t];
+    double im = a * std::sin(2 * M_PI * phase_err) + c.noise * noise_q[t];
     d.tap_i[t] = quantize(re);
     d.tap_q[t] = quantize(im);
     if (!data_taps && t >= 11) d.tap_i[t] = d.tap_q[t] = 0;
@@ -209,6 +246,7 @@ void make_dump(int ch) {
 
   // boundary: advance both sides, then apply the update of the previous dump
   c.first = false;
+  c.dumps++;
   c.carr_phase += carr_step * n;
   c.code_phase += rate * n;
   c.sig_phase += c.sig_freq * n;
@@ -260,6 +298,10 @@ void trk_tb_init(int seed, int with_data_taps, int channels) {
 
 // Scenario events before a round: new generations on a few channels.
 void trk_tb_round(int round) {
+  if (round == kWatchRound) {
+    start_watched(1, true);
+    start_watched(2, false);
+  }
   if (num_channels < kMaxChannels) {
     if (round == 180) start_channel(0, 1, true, false, true, 1, -0.1, 10.0);
     return;
@@ -363,6 +405,8 @@ void trk_tb_check_report(int chan, int gen, int kind, int value, long long time_
     errors++;
   }
   if (kind >= 0 && kind < 8) reports_seen[kind]++;
+  Channel &c = chans[chan];
+  if (c.watch != 0 && gen == c.gen && kind == 1 && c.lock_at == 0) c.lock_at = c.dumps;
 }
 
 void trk_tb_check_symbol(int chan, int gen, int code, long long time_at, long long sum_i, long long sum_q) {
@@ -414,6 +458,19 @@ int trk_tb_finish() {
       printf("ERROR no report of kind %d was produced\n", k);
       errors++;
     }
+  }
+  for (int ch = 0; ch < num_channels; ch++) {
+    const Channel &c = chans[ch];
+    if (c.watch == 1 && (c.lock_at == 0 || c.lock_at > kLockBound)) {
+      printf("ERROR channel %d at 35 dB-Hz: no lock report within %d dumps (%d dumps run, lock at %d)\n", ch,
+             kLockBound, c.dumps, c.lock_at);
+      errors++;
+    }
+    if (c.watch == 2 && c.lock_at != 0) {
+      printf("ERROR channel %d on noise alone reported lock at dump %d\n", ch, c.lock_at);
+      errors++;
+    }
+    if (c.watch != 0) printf("watched channel %d: %d dumps, lock at %d\n", ch, c.dumps, c.lock_at);
   }
   if (data_taps && symbols_checked == 0) {
     printf("ERROR no symbol was produced\n");

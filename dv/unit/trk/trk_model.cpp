@@ -112,6 +112,7 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
     c.carr_base = c.last_carr = d.carr_freq;
     c.rate_base = c.last_rate = d.code_rate;
     c.stage = d.sec_wipe;
+    c.flock = true;
   }
   if (d.sec_wipe != c.stage) {
     c.stage = d.sec_wipe;
@@ -241,7 +242,7 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
   // Window
   c.a_sum += mag_p;
   if (prev_valid) c.d_sum += mag_p >= c.mag_prev ? mag_p - c.mag_prev : c.mag_prev - mag_p;
-  c.pe_sum += absv(e);
+  c.i_sum += pilot ? in_i[p_pos] : absv(in_i[p_pos]) - absv(in_q[p_pos]);
   c.fe_sum += absv(f);
   c.ce_sum += absv(dcode);
   if (pilot && joint) {
@@ -259,22 +260,11 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
   Report side{0, 0}, lock{0, 0}, cn0r{0, 0};
   const int w = 1 << wl;
   if (c.win_cnt == w) {
-    bool plock = (c.pe_sum >> wl) <= pth;
-    bool flock = (c.fe_sum >> wl) <= fth;
-    bool clock = (c.ce_sum >> wl) <= cth;
-    bool now = plock && clock;
-    uint32_t bits = (plock ? 1 : 0) | (flock ? 2 : 0) | (clock ? 4 : 0);
-    if (now && !c.locked) lock = {kRptLock, bits};
-    if (!now && c.locked) lock = {kRptLoss, bits};
-    c.locked = now;
-    c.plock = plock;
-    c.flock = flock;
-    c.clock = clock;
-
     int64_t x = 2 * (int64_t(log2q(c.a_sum)) - int64_t(log2q(c.d_sum))) + 5795 - log2q(n) - log2q(d.code_rate) + 8192;
     int64_t cn0 = clamp(asr(x * 49321, 14), 0, 65535);
     cn0r = {kRptCn0, uint32_t(cn0)};
 
+    bool peak = false;
     if (c.sp_cnt == w) {
       int64_t m = asr(c.sp_sum, wl);
       if (uint64_t(absv(m)) >= spth) {
@@ -285,10 +275,24 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
         res.upd.slew = int32_t(m < 0 ? -mag : mag);
         res.upd.half_cycle = int(k & 1);
         side = {kRptSide, uint32_t(int32_t(m < 0 ? -k : k))};
+        peak = true;
       }
     }
+
+    bool plock = c.i_sum > 0 && int64_t(log2q(c.a_sum)) - int64_t(log2q(uint64_t(c.i_sum))) <= int64_t(pth);
+    bool flock = plock || (c.fe_sum >> wl) <= fth;
+    bool clock = (c.ce_sum >> wl) <= cth;
+    bool now = plock && clock && !peak;
+    uint32_t bits = (plock ? 1 : 0) | (flock ? 2 : 0) | (clock ? 4 : 0) | (peak ? 8 : 0);
+    if (now && !c.locked) lock = {kRptLock, bits};
+    if (!now && c.locked) lock = {kRptLoss, bits};
+    c.locked = now;
+    c.plock = plock;
+    c.flock = flock;
+    c.clock = clock;
     c.win_cnt = c.sp_cnt = 0;
-    c.a_sum = c.d_sum = c.pe_sum = c.fe_sum = c.ce_sum = 0;
+    c.a_sum = c.d_sum = c.fe_sum = c.ce_sum = 0;
+    c.i_sum = 0;
     c.sp_sum = 0;
   }
 

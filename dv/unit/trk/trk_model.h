@@ -73,7 +73,8 @@ class LoopModel {
     uint64_t ext_count;
     int64_t ext_i[9], ext_q[9];
     int win_cnt, sp_cnt;
-    uint64_t a_sum, d_sum, pe_sum, fe_sum, ce_sum;
+    uint64_t a_sum, d_sum, fe_sum, ce_sum;
+    int64_t i_sum;
     int64_t sp_sum;
     bool plock, flock, clock, locked;
     bool synced;

@@ -1,0 +1,195 @@
+#include <algorithm>
+#include <atomic>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <thread>
+#include <vector>
+
+#include "lao_codes.h"
+#include "lao_loop_model.h"
+#include "lao_model.h"
+#include "lao_siggen.h"
+
+namespace {
+
+constexpr double SAMPLE_RATE = 120e6;
+constexpr uint32_t CODE_LEN = 10230;
+constexpr uint64_t START = 1000;
+constexpr uint64_t SAMPLES_PER_EPOCH = 120000;
+constexpr double MAIN_PEAK = 1.0 / 6.0;  // chips, half the distance to the nearest side peak
+
+enum Scenario { SIGNAL, NOISE, SIDE_PEAK, PHASE };
+
+struct Run {
+  Scenario scenario;
+  double cn0;
+  uint64_t seed;
+  int dumps;
+  int lock_dump = 0;           // dump of the first lock report, from 1, 0 if none
+  int losses = 0;              // loss reports after the first lock
+  int windows = 0;
+  int locked_windows = 0;      // windows that closed with lock set
+  int false_locks = 0;         // windows that closed with lock set off the main peak
+  int side_reports = 0;
+};
+
+double wrap_error(double error) {
+  if (error > CODE_LEN / 2.0) return error - CODE_LEN;
+  if (error < -(CODE_LEN / 2.0)) return error + CODE_LEN;
+  return error;
+}
+
+// Joint pilot tracking with the reset loop settings, started on the true NCO words of the signal.
+// A side-peak run starts one third of a chip early or late, noise alone has no signal at all.
+void run_one(Run& run) {
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  lao::ChannelCodes codes = lao::make_channel_codes(run.seed * 1000 + 17, CODE_LEN, sec_len);
+
+  lao::SignalConfig config;
+  config.sample_rate = SAMPLE_RATE;
+  config.doppler = 1000.0 + 37.0 * run.seed;
+  config.cn0 = run.scenario == NOISE ? -100.0 : run.cn0;
+  config.gain = 20.0;
+  config.code_phase = 100.0 * CODE_LEN + 777.7 * run.seed;
+  config.carrier_phase = 0.1 * run.seed;
+  config.seed = run.seed;
+  lao::SignalGenerator generator(config, codes);
+  lao::NcoStart words = generator.nco_start(START);
+
+  lao::ChannelSettings s;
+  s.code_len = CODE_LEN;
+  for (int k = 0; k < 4; ++k) s.sec_len[k] = sec_len[k];
+  s.mode = 0;
+  s.sync_en = false;
+  s.start = START;
+  s.carr_phase = words.carr_phase;
+  s.carr_freq = words.carr_freq;
+  s.code_chip = words.code_chip;
+  s.code_frac = words.code_frac;
+  s.code_rate = words.code_rate;
+  s.sec_valid = true;
+  for (int k = 0; k < 4; ++k) s.sec_phase[k] = words.sec_phase[k];
+  if (run.scenario == PHASE) s.carr_phase += uint32_t(0.4 * 4294967296.0);
+  if (run.scenario == SIDE_PEAK) {
+    double chip = words.code_chip + words.code_frac / 4294967296.0 + (run.seed % 2 ? 1.0 : -1.0) / 3.0;
+    if (chip < 0.0) chip += CODE_LEN;
+    if (chip >= CODE_LEN) chip -= CODE_LEN;
+    s.code_chip = uint16_t(std::floor(chip));
+    s.code_frac = uint32_t((chip - std::floor(chip)) * 4294967296.0);
+  }
+
+  const int chan = 0;
+  lao::Model model(1, true, true, true);
+  lao::LoopModel loop(true);
+  loop.attach(model);
+  model.set_intake(0, 3, 12);
+  model.load_codes(chan, codes.primary, codes.secondary);
+  model.start(chan, s);
+
+  const uint64_t limit = START + SAMPLES_PER_EPOCH * uint64_t(run.dumps + 1);
+  int dumps = 0;
+  double error = run.scenario == SIDE_PEAK ? 1.0 / 3.0 : 0.0;
+  for (uint64_t n = 0; n < limit; ++n) {
+    bool meas = n > START && (n - START) % SAMPLES_PER_EPOCH == SAMPLES_PER_EPOCH / 2;
+    lao::IqSample x = generator.next();
+    model.sample(x.i, x.q, meas);
+    if (!meas) continue;
+
+    lao::Truth truth = generator.truth(n);
+    for (const lao::Meas& m : model.take_meas()) {
+      if (m.chan == chan && m.running) error = wrap_error(m.chip + m.frac / 4294967296.0 - truth.chip - truth.chip_fraction);
+    }
+    for (const lao::Dump& d : model.take_dumps()) dumps += d.chan == chan;
+
+    // The code error of the middle of the last dump stands for the window that it closed.
+    for (const lao::Report& r : loop.take_reports()) {
+      if (r.chan != chan) continue;
+      if (r.kind == lao::REPORT_SIDE) ++run.side_reports;
+      if (r.kind == lao::REPORT_LOCK && run.lock_dump == 0) run.lock_dump = dumps;
+      if (r.kind == lao::REPORT_LOSS && run.lock_dump != 0) ++run.losses;
+      if (r.kind == lao::REPORT_CN0) {
+        ++run.windows;
+        bool locked = loop.state(chan).locked;
+        if (std::getenv("LOCK_TRACE")) {
+          const lao::LoopState& st = loop.state(chan);
+          std::printf("TRACE %d %.0f %llu dump %d error %+.3f margin %d code %u side %d flags p%d f%d c%d s%d locked %d\n",
+                      int(run.scenario), run.cn0, (unsigned long long)run.seed, dumps, error, st.phase_margin,
+                      st.code_mean, st.side_mean, st.plock, st.flock, st.clock, st.side, locked);
+        }
+        run.locked_windows += locked;
+        run.false_locks += locked && (run.scenario == NOISE || std::fabs(error) > MAIN_PEAK);
+      }
+    }
+  }
+}
+
+}  // namespace
+
+// Arguments: seeds, dumps per signal run, dumps per noise run, dumps per side-peak run, threads,
+// and the lock bound in dumps.
+int main(int argc, char** argv) {
+  int seeds = argc > 1 ? std::atoi(argv[1]) : 8;
+  int signal_dumps = argc > 2 ? std::atoi(argv[2]) : 300;
+  int noise_dumps = argc > 3 ? std::atoi(argv[3]) : 300;
+  int side_dumps = argc > 4 ? std::atoi(argv[4]) : 100;
+  unsigned threads = argc > 5 ? unsigned(std::max(1, std::atoi(argv[5]))) : 2u;
+  int bound = argc > 6 ? std::atoi(argv[6]) : 64;
+
+  std::vector<Run> runs;
+  for (double cn0 : {45.0, 35.0}) {
+    for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, cn0, uint64_t(seed), signal_dumps});
+  }
+  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({NOISE, 0.0, uint64_t(seed), noise_dumps});
+  for (double cn0 : {45.0, 40.0, 35.0}) {
+    for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIDE_PEAK, cn0, uint64_t(seed), side_dumps});
+  }
+
+  std::atomic<size_t> next(0);
+  std::vector<std::thread> workers;
+  for (unsigned t = 0; t < threads; ++t) {
+    workers.emplace_back([&]() {
+      for (size_t i = next++; i < runs.size(); i = next++) run_one(runs[i]);
+    });
+  }
+  for (auto& worker : workers) worker.join();
+
+  const char* names[3] = {"signal", "noise", "side peak"};
+  bool pass = true;
+  std::printf("%-10s %6s %5s %6s %8s %7s %8s %6s %6s\n", "scenario", "C/N0", "seed", "dumps", "lock at", "losses",
+              "windows", "locked", "false");
+  for (const Run& run : runs) {
+    // The side-peak monitor is specified from 40 dB-Hz, so the 35 dB-Hz side-peak runs are shown
+    // but not judged.
+    bool judged = !(run.scenario == SIDE_PEAK && run.cn0 < 40.0);
+    bool ok = run.false_locks == 0;
+    if (run.scenario == SIGNAL) ok = ok && run.lock_dump > 0 && run.lock_dump <= bound && run.losses == 0;
+    if (run.scenario == SIDE_PEAK) ok = ok && run.side_reports > 0 && run.lock_dump > 0;
+    pass = pass && (ok || !judged);
+    std::printf("%-10s %6.1f %5llu %6d %8d %7d %8d %6d %6d %s\n", names[run.scenario],
+                run.scenario == NOISE ? 0.0 : run.cn0, (unsigned long long)run.seed, run.dumps, run.lock_dump,
+                run.losses, run.windows, run.locked_windows, run.false_locks,
+                ok ? "" : (judged ? "FAIL" : "not judged"));
+  }
+
+  for (Scenario scenario : {SIGNAL, NOISE, SIDE_PEAK}) {
+    for (double cn0 : {45.0, 40.0, 35.0, 0.0}) {
+      int count = 0, detected = 0, slowest = 0, losses = 0, windows = 0, false_locks = 0;
+      for (const Run& run : runs) {
+        if (run.scenario != scenario || (scenario != NOISE && run.cn0 != cn0) || (scenario == NOISE && cn0 != 0.0)) continue;
+        ++count;
+        detected += run.lock_dump > 0 && run.lock_dump <= bound;
+        slowest = std::max(slowest, run.lock_dump);
+        losses += run.losses;
+        windows += run.windows;
+        false_locks += run.false_locks;
+      }
+      if (count == 0) continue;
+      std::printf("SUMMARY %s %.0f: %d of %d locked within %d dumps (slowest %d), %d losses, "
+                  "%d false lock windows of %d\n",
+                  names[scenario], cn0, detected, count, bound, slowest, losses, false_locks, windows);
+    }
+  }
+  std::printf(pass ? "PASSED\n" : "FAILED\n");
+  return pass ? 0 : 1;
+}
