@@ -565,7 +565,9 @@ A few further rules complete the command behaviour.
 * ``ST_FLAGS`` stores and reads back all 32 bits, so that a reserved bit can be seen by the check.
 * ``REC_EN`` acts at once and is not a shadow register.
 * A track command fails on the pull-in limit when dump ``PULL_IN`` + 1 of its generation arrives
-  without a lock report.
+  without a lock report. With the reset loop settings a joint pilot channel reports lock within
+  the bound that Loop processor arithmetic, section Lock detectors and C/N0, gives for 35 dB-Hz, so
+  a smaller ``PULL_IN`` can release a channel that tracks correctly.
 * A handoff start takes the shadow settings as they stand when the acquisition result arrives.
 * A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 

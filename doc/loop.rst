@@ -185,6 +185,10 @@ with ``first`` set has reinitialised it.
      - 1
      - frequency lock flag of the last window, FLL off while set
      - 1
+   * - ``missed``
+     - 1
+     - the last window showed neither phase nor frequency lock
+     - 0
    * - ``synced``, ``hist``, ``hist_valid``
      - 1, 128, 128
      - secondary sync search
@@ -331,9 +335,9 @@ The errors are spread over the input count to give per-sample rates:
 Filters
 -------
 
-The FLL is on while ``flock`` is clear. It is off in the first window after reinitialisation and
-comes on after a window that shows neither phase nor frequency lock, and it pulls in until the next
-window that shows either. The carrier filter is
+The FLL is on while ``flock`` is clear. It is off after reinitialisation, comes on after two
+windows in a row that show neither phase nor frequency lock, and pulls in until a window shows
+either (see Lock detectors and C/N0). The carrier filter is
 
 * ``w3 = sat40(w3 + ((K3 x e_n) >>> 16))``
 * ``w2 = sat40(w2 + (w3 >>> 16) + ((K2 x e_n) >>> 24) + fll)`` where ``fll = (F1 x f_n) >>> 16``
@@ -364,8 +368,10 @@ When ``win_cnt`` reaches W = 2^WL the window closes:
 
 * The C/N0 estimate is computed and reported (below).
 * The side-peak monitor decides (see Side-peak monitor).
-* ``plock`` is set when ``i_sum > 0`` and ``L2(a_sum) - L2(i_sum) <= PTH``,
-  ``flock = plock or (fe_sum >> WL) <= FTH`` and ``clock = (ce_sum >> WL) <= CTH``.
+* ``plock`` is set when ``i_sum > 0`` and ``L2(a_sum) - L2(i_sum) <= PTH``, and always when
+  ``PTH`` is 0xFFFF. With
+  ``fok = (fe_sum >> WL) <= FTH``, ``flock = plock or fok or not missed``, and then
+  ``missed = not plock and not fok``. ``clock = (ce_sum >> WL) <= CTH``.
 * Lock is ``plock and clock`` in a window in which the side-peak monitor made no correction. If
   lock is set and ``locked`` was clear, a lock report is sent; if lock is clear and ``locked`` was
   set, a loss report is sent. ``locked`` takes the lock value.
@@ -381,10 +387,13 @@ pilot channel at 35 dB-Hz gives about 0.8 and noise alone 0 with a standard devi
 0.14 over 32 updates. A window in which the side-peak monitor fires never shows lock, so a channel
 on the nearest full-band side peak is not reported locked before it is corrected.
 
-Frequency lock follows phase lock. The old criterion alone, a mean abs(f) below 1/32 cycle, is never
-met below about 40 dB-Hz, which left the FLL on for good, and an FLL of the former 33 Hz gain moves
-the carrier far enough within one window to break phase lock at 35 dB-Hz. The reset ``F1`` is
-therefore 2048, an FLL of about 8 Hz that removes 1/32 of the frequency error per update.
+Frequency lock follows phase lock. The mean abs(f) test alone is never met below about 40 dB-Hz,
+and an FLL that runs at 35 dB-Hz moves the carrier enough to break phase lock, even at a quarter of
+the former gain and even after it has been switched off again. The FLL therefore starts off and
+stays off while the PLL reaches phase lock on its own, and comes on only after two windows in a
+row without phase or frequency lock, which a start with a wrong carrier phase but the right Doppler
+never gives. The reset ``F1`` is 2048, an FLL of about 8 Hz that removes 1/32 of the frequency
+error per update.
 
 With the reset settings a joint pilot channel that starts on the signal reports lock at the close
 of its first window, and within two windows (64 updates) at 35 dB-Hz. ``PULL_IN`` must therefore

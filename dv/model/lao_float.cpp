@@ -108,8 +108,10 @@ void FloatTracker::update() {
   fe_sum_ += std::abs(f);
   ce_sum_ += std::abs(d);
   if (++win_cnt_ >= window_) {
-    plock_ = i_sum_ > 0.0 && std::log2(CORDIC_GAIN * a_sum_ / i_sum_) <= pth_;
-    flock_ = plock_ || fe_sum_ / window_ <= fth_;
+    plock_ = (i_sum_ > 0.0 && std::log2(CORDIC_GAIN * a_sum_ / i_sum_) <= pth_) || pth_ * 256.0 == 65535.0;
+    bool freq_ok = fe_sum_ / window_ <= fth_;
+    flock_ = plock_ || freq_ok || !missed_;
+    missed_ = !plock_ && !freq_ok;
     locked_ = plock_ && ce_sum_ / window_ <= cth_;
     win_cnt_ = 0;
     a_sum_ = i_sum_ = fe_sum_ = ce_sum_ = 0.0;

@@ -339,11 +339,13 @@ LoopOutput LoopModel::process(const Dump& dump, const ChannelSettings& settings,
     }
 
     int64_t margin = int64_t(loop::log2_88(st.a_sum)) - int64_t(loop::log2_88(uint64_t(st.i_sum > 0 ? st.i_sum : 0)));
-    st.plock = st.i_sum > 0 && margin <= gains.pth;
+    st.plock = (st.i_sum > 0 && margin <= gains.pth) || gains.pth == 0xFFFF;
     st.phase_margin = int32_t(st.i_sum > 0 ? margin : 99999);
     st.code_mean = st.ce_sum >> gains.wl;
     st.side_mean = st.sp_cnt == window ? st.sp_sum >> gains.wl : 0;
-    st.flock = st.plock || (st.fe_sum >> gains.wl) <= gains.fth;
+    bool freq_ok = (st.fe_sum >> gains.wl) <= gains.fth;
+    st.flock = st.plock || freq_ok || !st.missed;
+    st.missed = !st.plock && !freq_ok;
     st.clock = (st.ce_sum >> gains.wl) <= gains.cth;
     bool lock = st.plock && st.clock && !st.side;
     uint32_t bits = (st.plock ? 1u : 0u) | (st.flock ? 2u : 0u) | (st.clock ? 4u : 0u) | (st.side ? 8u : 0u);

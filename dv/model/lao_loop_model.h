@@ -60,6 +60,7 @@ struct LoopState {
   int32_t sp_sum = 0;
   bool plock = false, flock = false, clock = false, locked = false;
   bool side = false;
+  bool missed = false;                              // last window showed neither phase nor frequency lock
   int32_t phase_margin = 0;                         // of the last window, for diagnostics
   uint32_t code_mean = 0;
   int32_t side_mean = 0;

@@ -41,7 +41,8 @@ double wrap_error(double error) {
 }
 
 // Joint pilot tracking with the reset loop settings, started on the true NCO words of the signal.
-// A side-peak run starts one third of a chip early or late, noise alone has no signal at all.
+// A phase run starts 0.4 cycle off the carrier phase, a side-peak run one third of a chip early or
+// late, and noise alone has no signal at all.
 void run_one(Run& run) {
   const uint8_t sec_len[4] = {20, 100, 4, 100};
   lao::ChannelCodes codes = lao::make_channel_codes(run.seed * 1000 + 17, CODE_LEN, sec_len);
@@ -140,6 +141,7 @@ int main(int argc, char** argv) {
   for (double cn0 : {45.0, 35.0}) {
     for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, cn0, uint64_t(seed), signal_dumps});
   }
+  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({PHASE, 35.0, uint64_t(seed), signal_dumps});
   for (int seed = 1; seed <= seeds; ++seed) runs.push_back({NOISE, 0.0, uint64_t(seed), noise_dumps});
   for (double cn0 : {45.0, 40.0, 35.0}) {
     for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIDE_PEAK, cn0, uint64_t(seed), side_dumps});
@@ -154,7 +156,7 @@ int main(int argc, char** argv) {
   }
   for (auto& worker : workers) worker.join();
 
-  const char* names[3] = {"signal", "noise", "side peak"};
+  const char* names[4] = {"signal", "noise", "side peak", "phase"};
   bool pass = true;
   std::printf("%-10s %6s %5s %6s %8s %7s %8s %6s %6s\n", "scenario", "C/N0", "seed", "dumps", "lock at", "losses",
               "windows", "locked", "false");
@@ -163,7 +165,7 @@ int main(int argc, char** argv) {
     // but not judged.
     bool judged = !(run.scenario == SIDE_PEAK && run.cn0 < 40.0);
     bool ok = run.false_locks == 0;
-    if (run.scenario == SIGNAL) ok = ok && run.lock_dump > 0 && run.lock_dump <= bound && run.losses == 0;
+    if (run.scenario == SIGNAL || run.scenario == PHASE) ok = ok && run.lock_dump > 0 && run.lock_dump <= bound && run.losses == 0;
     if (run.scenario == SIDE_PEAK) ok = ok && run.side_reports > 0 && run.lock_dump > 0;
     pass = pass && (ok || !judged);
     std::printf("%-10s %6.1f %5llu %6d %8d %7d %8d %6d %6d %s\n", names[run.scenario],
@@ -172,7 +174,7 @@ int main(int argc, char** argv) {
                 ok ? "" : (judged ? "FAIL" : "not judged"));
   }
 
-  for (Scenario scenario : {SIGNAL, NOISE, SIDE_PEAK}) {
+  for (Scenario scenario : {SIGNAL, PHASE, NOISE, SIDE_PEAK}) {
     for (double cn0 : {45.0, 40.0, 35.0, 0.0}) {
       int count = 0, detected = 0, slowest = 0, losses = 0, windows = 0, false_locks = 0;
       for (const Run& run : runs) {

@@ -190,6 +190,7 @@ module lao_trk_core
   logic flock;
   logic clock;
   logic locked;
+  logic missed;
   logic [2:0] cn0_rpt_kind;
   logic [31:0] cn0_rpt_value;
 
@@ -239,6 +240,7 @@ module lao_trk_core
     .flock         (flock),
     .clock         (clock),
     .locked        (locked),
+    .missed        (missed),
     .cn0_x         (cn0_x),
     .lock_rpt_set  (lock_rpt_set),
     .lock_rpt_kind (lock_rpt_kind),
@@ -619,6 +621,7 @@ module lao_trk_core
         st.flock  <= flock;
         st.clock  <= clock;
         st.locked <= locked;
+        st.missed <= missed;
         if (side_fire) begin
           upd.half_cycle <= side_mult[0];
           upd.slew          <= (prod[11] > (PROD_W'(1) << 24)) ?

@@ -37,6 +37,7 @@ module lao_trk_lock
   output logic               flock,
   output logic               clock,
   output logic               locked,
+  output logic               missed,
   output logic signed [19:0] cn0_x,
   output logic               lock_rpt_set,
   output logic        [ 2:0] lock_rpt_kind,
@@ -109,11 +110,8 @@ module lao_trk_lock
   // DETECTORS
   // The phase detector compares the in-phase prompt sum with the magnitude sum in the log domain,
   // so that it needs no multiplier. A side peak found in the same window holds lock off.
-  always_comb begin
-    phase_margin = 17'(log_val[0]) - 17'(log_val[4]);
-    plock_now    = (i_final > 0) && (phase_margin <= $signed(17'(coef.pth)));
-    lock_now     = plock_now && code_ok && !side_fire;
-  end
+  assign phase_margin = 17'(log_val[0]) - 17'(log_val[4]);
+  assign lock_now     = plock_now && code_ok && !side_fire;
 
   assign log_done      = log_idx == 3'(NUM_LOGS);
   assign lock_rpt_set  = report_step && (lock_now != st.locked);
@@ -121,7 +119,8 @@ module lao_trk_lock
   assign cn0_rpt_kind  = RPT_CN0;
   assign cn0_rpt_value = {16'd0, cn0};
   assign plock         = plock_now;
-  assign flock         = plock_now || freq_ok;
+  assign flock         = plock_now || freq_ok || !st.missed;
+  assign missed        = !plock_now && !freq_ok;
   assign clock         = code_ok;
   assign locked        = lock_now;
 
@@ -160,6 +159,7 @@ module lao_trk_lock
     end
 
     if (cn0_step) begin
+      plock_now <= ((i_final > 0) && (phase_margin <= $signed(17'(coef.pth)))) || (coef.pth == '1);
       if (cn0_prod < 0) begin
         cn0 <= '0;
       end else if ((cn0_prod >>> 14) > PROD_W'(16'hFFFF)) begin
@@ -171,7 +171,7 @@ module lao_trk_lock
 
     if (report_step) begin
       lock_rpt_kind  <= lock_now ? RPT_LOCK : RPT_LOSS;
-      lock_rpt_value <= {28'd0, side_fire, code_ok, plock_now || freq_ok, plock_now};
+      lock_rpt_value <= {28'd0, side_fire, code_ok, flock, plock_now};
     end
   end
 

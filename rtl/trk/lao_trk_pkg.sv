@@ -75,6 +75,7 @@ package lao_trk_pkg;
     logic                      flock;
     logic                      clock;
     logic                      locked;
+    logic                      missed;  // neither phase nor frequency lock in the last window
     logic                      synced;
     logic [SEC_MAX-1:0]        hist;
     logic [SEC_MAX-1:0]        hist_valid;

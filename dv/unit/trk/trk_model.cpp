@@ -279,8 +279,11 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
       }
     }
 
-    bool plock = c.i_sum > 0 && int64_t(log2q(c.a_sum)) - int64_t(log2q(uint64_t(c.i_sum))) <= int64_t(pth);
-    bool flock = plock || (c.fe_sum >> wl) <= fth;
+    bool plock = (c.i_sum > 0 && int64_t(log2q(c.a_sum)) - int64_t(log2q(uint64_t(c.i_sum))) <= int64_t(pth)) ||
+                 pth == 0xFFFF;
+    bool freq = (c.fe_sum >> wl) <= fth;
+    bool flock = plock || freq || !c.missed;
+    c.missed = !plock && !freq;
     bool clock = (c.ce_sum >> wl) <= cth;
     bool now = plock && clock && !peak;
     uint32_t bits = (plock ? 1 : 0) | (flock ? 2 : 0) | (clock ? 4 : 0) | (peak ? 8 : 0);

@@ -76,7 +76,7 @@ class LoopModel {
     uint64_t a_sum, d_sum, fe_sum, ce_sum;
     int64_t i_sum;
     int64_t sp_sum;
-    bool plock, flock, clock, locked;
+    bool plock, flock, clock, locked, missed;
     bool synced;
     int hist[128], hist_valid[128];
     bool sym_open[2];
