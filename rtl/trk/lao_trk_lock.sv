@@ -69,6 +69,7 @@ module lao_trk_lock
   logic [LSUM_W-1:0] ce_next;
   logic [MAG_W-1:0] mag_change;
   logic signed [16:0] phase_margin;
+  logic [MAG_W-1:0] mag_change_q;
   logic plock_now;
   logic lock_now;
   logic [63:0] log_in;
@@ -77,7 +78,7 @@ module lao_trk_lock
   always_comb begin
     mag_change = (mag_prompt >= st.mag_prev) ? mag_prompt - st.mag_prev : st.mag_prev - mag_prompt;
     a_next = st.a_sum + ASUM_W'(mag_prompt);
-    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change) : '0);
+    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change_q) : '0);
     i_next = st.i_sum + ISUM_W'(i_term);
     fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
     ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
@@ -125,7 +126,12 @@ module lao_trk_lock
   assign locked        = lock_now;
 
   // PROMPT TERM, WINDOW CLOSE, LOGARITHMS AND ESTIMATE
+  // The magnitude change is taken from a register, because the prompt magnitude and the state are
+  // settled for many cycles before the window step, and the difference and the sum do not fit in
+  // one cycle.
   always_ff @(posedge clk) begin
+    mag_change_q <= mag_change;
+
     if (prompt_step) begin
       prompt_i <= (pilot || !prompt.i[SUM_W-1]) ? prompt.i : -prompt.i;
       prompt_q <= (pilot || !prompt.q[SUM_W-1]) ? prompt.q : -prompt.q;
