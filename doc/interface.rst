@@ -771,7 +771,8 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
        w3 I sum; w4 Q sum, each sign-extended from 40 bits
    * - event
      - w1 receiver time; w2 [7:0] event (1 lock, 2 loss of lock, 3 secondary sync, 4 side-peak
-       correction, 5 late update), [63:32] value
+       correction, 5 late update), [63:32] value (for lock and loss the window flags [0] phase,
+       [1] frequency, [2] code lock and [3] side-peak correction)
 
 A measurement record is sent for every running channel with measurement records enabled, on every
 measurement sample. Dump, symbol and event records are sent when enabled in ``REC_EN``.

@@ -391,34 +391,46 @@ Frequency lock follows phase lock. The mean abs(f) test alone is never met below
 and an FLL that runs at 35 dB-Hz moves the carrier enough to break phase lock, even at a quarter of
 the former gain and even after it has been switched off again. The FLL therefore starts off and
 stays off while the PLL reaches phase lock on its own, and comes on only after two windows in a
-row without phase or frequency lock, which a start with a wrong carrier phase but the right Doppler
-never gives. The reset ``F1`` is 2048, an FLL of about 8 Hz that removes 1/32 of the frequency
-error per update.
+row without phase or frequency lock. The reset ``F1`` is 2048, an FLL of about 8 Hz that removes
+1/32 of the frequency error per update.
 
-With the reset settings a joint pilot channel that starts on the signal reports lock at the close
-of its first window, and within two windows (64 updates) at 35 dB-Hz. ``PULL_IN`` must therefore
-be at least 64 for such a channel, and a margin of one more window (96) is recommended. The
-figures below were measured on the fixed-point loop with ``make model-lock`` (8 seeds, joint
-pilot tracking at 120 Msps with the 0.1-chip full-band spacing, starts on the true code phase and
-Doppler, or one third of a chip off for the side peak).
+With the reset settings a joint pilot channel at 35 dB-Hz that starts on the code phase and Doppler
+of the signal must report lock within 64 updates (two windows), whatever its carrier phase.
+``PULL_IN`` must therefore be at least 64 for such a channel, and one more window (96) is a sound
+margin. Below 40 dB-Hz the side-peak monitor does not reliably see the side peak, so a channel that
+holds on it can then be reported locked.
+
+The figures below were measured on the fixed-point loop with ``make model-lock``: joint pilot
+tracking at 120 Msps with the 0.1-chip full-band spacing and the reset settings, 8 seeds per case,
+started on the true code phase and Doppler. The phase case starts 0.4 cycle off the carrier phase
+and the side-peak case one third of a chip early or late. A false lock is a window that closes
+with lock set while the code error is above 1/6 chip, or on noise alone.
 
 .. list-table:: Lock detection with the reset settings
    :header-rows: 1
 
    * - case
-     - runs
-     - result
+     - dumps per run
+     - lock reported within 64 dumps
+     - losses after lock
+     - false lock windows
    * - signal, 45 dB-Hz
-     - 8 x 300 dumps
+     - 160
      - MEASURE
    * - signal, 35 dB-Hz
-     - 8 x 300 dumps
+     - 160
+     - MEASURE
+   * - carrier phase 0.4 cycle off, 35 dB-Hz
+     - 160
      - MEASURE
    * - noise alone
-     - 8 x 300 dumps
+     - 200
      - MEASURE
-   * - nearest side peak, 45 and 35 dB-Hz
-     - 8 x 100 dumps each
+   * - nearest side peak, 45 dB-Hz
+     - 100
+     - MEASURE
+   * - nearest side peak, 40 dB-Hz
+     - 100
      - MEASURE
 
 The C/N0 estimate compares the mean prompt magnitude A with the mean change D of the magnitude

@@ -106,6 +106,18 @@
 #define LAO_SEC_PHASE(ai, aq, bi, bq) \
   ((uint32_t)(ai) | ((uint32_t)(aq) << 8) | ((uint32_t)(bi) << 16) | ((uint32_t)(bq) << 24))
 
+#define LAO_LOOP1(k3, f1)      ((uint32_t)(k3) | ((uint32_t)(f1) << 16))
+#define LAO_LOOP4(pth, fth)    ((uint32_t)(pth) | ((uint32_t)(fth) << 16))
+#define LAO_LOOP5(cth, spth)   ((uint32_t)(cth) | ((uint32_t)(spth) << 16))
+
+/* reset values of LOOP0 to LOOP5, LOOP6 and LOOP7 reset to 0 */
+#define LAO_LOOP0_RESET        0x0BB707D5u
+#define LAO_LOOP1_RESET        0x080022C0u
+#define LAO_LOOP2_RESET        0x00000512u
+#define LAO_LOOP3_RESET        0x50058CA3u
+#define LAO_LOOP4_RESET        0x080001B8u
+#define LAO_LOOP5_RESET        0x2400599Au
+
 #define LAO_REC_EN_DUMP        (1u << 0)
 #define LAO_REC_EN_MEAS        (1u << 1)
 #define LAO_REC_EN_SYMBOL      (1u << 2)
@@ -170,6 +182,12 @@ enum lao_event {
   LAO_EVT_SIDE_PEAK = 4,
   LAO_EVT_LATE_UPDATE = 5
 };
+
+/* value of a lock or loss event */
+#define LAO_LOCK_PHASE         (1u << 0)
+#define LAO_LOCK_FREQ          (1u << 1)
+#define LAO_LOCK_CODE          (1u << 2)
+#define LAO_LOCK_SIDE_PEAK     (1u << 3)
 
 #define LAO_HDR_TYPE(w)        ((unsigned)((w) >> 60) & 0xFu)
 #define LAO_HDR_LEN(w)         ((unsigned)((w) >> 48) & 0xFFu)

@@ -143,7 +143,7 @@ int main(int argc, char** argv) {
   }
   for (int seed = 1; seed <= seeds; ++seed) runs.push_back({PHASE, 35.0, uint64_t(seed), signal_dumps});
   for (int seed = 1; seed <= seeds; ++seed) runs.push_back({NOISE, 0.0, uint64_t(seed), noise_dumps});
-  for (double cn0 : {45.0, 40.0, 35.0}) {
+  for (double cn0 : {45.0, 40.0}) {
     for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIDE_PEAK, cn0, uint64_t(seed), side_dumps});
   }
 
@@ -161,17 +161,13 @@ int main(int argc, char** argv) {
   std::printf("%-10s %6s %5s %6s %8s %7s %8s %6s %6s\n", "scenario", "C/N0", "seed", "dumps", "lock at", "losses",
               "windows", "locked", "false");
   for (const Run& run : runs) {
-    // The side-peak monitor is specified from 40 dB-Hz, so the 35 dB-Hz side-peak runs are shown
-    // but not judged.
-    bool judged = !(run.scenario == SIDE_PEAK && run.cn0 < 40.0);
     bool ok = run.false_locks == 0;
     if (run.scenario == SIGNAL || run.scenario == PHASE) ok = ok && run.lock_dump > 0 && run.lock_dump <= bound && run.losses == 0;
     if (run.scenario == SIDE_PEAK) ok = ok && run.side_reports > 0 && run.lock_dump > 0;
-    pass = pass && (ok || !judged);
+    pass = pass && ok;
     std::printf("%-10s %6.1f %5llu %6d %8d %7d %8d %6d %6d %s\n", names[run.scenario],
                 run.scenario == NOISE ? 0.0 : run.cn0, (unsigned long long)run.seed, run.dumps, run.lock_dump,
-                run.losses, run.windows, run.locked_windows, run.false_locks,
-                ok ? "" : (judged ? "FAIL" : "not judged"));
+                run.losses, run.windows, run.locked_windows, run.false_locks, ok ? "" : "FAIL");
   }
 
   for (Scenario scenario : {SIGNAL, PHASE, NOISE, SIDE_PEAK}) {

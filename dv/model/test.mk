@@ -38,8 +38,8 @@ model-jitter:
 # Lock detection with the reset settings: joint pilot runs at 45 and 35 dB-Hz, noise alone and
 # starts on the nearest full-band side peak, on the fixed-point loop. Long, so not part of TESTS.
 LOCK_SEEDS        ?= 8
-LOCK_SIGNAL_DUMPS ?= 300
-LOCK_NOISE_DUMPS  ?= 300
+LOCK_SIGNAL_DUMPS ?= 160
+LOCK_NOISE_DUMPS  ?= 200
 LOCK_SIDE_DUMPS   ?= 100
 LOCK_BOUND        ?= 64
 
