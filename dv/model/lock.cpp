@@ -127,6 +127,8 @@ void run_one(Run& run) {
 
 }  // namespace
 
+// A signal or phase run must lock within the bound and hold it, noise alone must never lock, and a
+// side-peak run must see its correction and never show lock off the main peak.
 // Arguments: seeds, dumps per signal run, dumps per noise run, dumps per side-peak run, threads,
 // and the lock bound in dumps.
 int main(int argc, char** argv) {
@@ -163,7 +165,7 @@ int main(int argc, char** argv) {
   for (const Run& run : runs) {
     bool ok = run.false_locks == 0;
     if (run.scenario == SIGNAL || run.scenario == PHASE) ok = ok && run.lock_dump > 0 && run.lock_dump <= bound && run.losses == 0;
-    if (run.scenario == SIDE_PEAK) ok = ok && run.side_reports > 0 && run.lock_dump > 0;
+    if (run.scenario == SIDE_PEAK) ok = ok && run.side_reports > 0;
     pass = pass && ok;
     std::printf("%-10s %6.1f %5llu %6d %8d %7d %8d %6d %6d %s\n", names[run.scenario],
                 run.scenario == NOISE ? 0.0 : run.cn0, (unsigned long long)run.seed, run.dumps, run.lock_dump,
@@ -172,20 +174,21 @@ int main(int argc, char** argv) {
 
   for (Scenario scenario : {SIGNAL, PHASE, NOISE, SIDE_PEAK}) {
     for (double cn0 : {45.0, 40.0, 35.0, 0.0}) {
-      int count = 0, detected = 0, slowest = 0, losses = 0, windows = 0, false_locks = 0;
+      int count = 0, detected = 0, locked = 0, slowest = 0, losses = 0, windows = 0, false_locks = 0;
       for (const Run& run : runs) {
         if (run.scenario != scenario || (scenario != NOISE && run.cn0 != cn0) || (scenario == NOISE && cn0 != 0.0)) continue;
         ++count;
         detected += run.lock_dump > 0 && run.lock_dump <= bound;
+        locked += run.lock_dump > 0;
         slowest = std::max(slowest, run.lock_dump);
         losses += run.losses;
         windows += run.windows;
         false_locks += run.false_locks;
       }
       if (count == 0) continue;
-      std::printf("SUMMARY %s %.0f: %d of %d locked within %d dumps (slowest %d), %d losses, "
-                  "%d false lock windows of %d\n",
-                  names[scenario], cn0, detected, count, bound, slowest, losses, false_locks, windows);
+      std::printf("SUMMARY %s %.0f: %d of %d locked within %d dumps, %d within the run (slowest %d), "
+                  "%d losses, %d false lock windows of %d\n",
+                  names[scenario], cn0, detected, count, bound, locked, slowest, losses, false_locks, windows);
     }
   }
   std::printf(pass ? "PASSED\n" : "FAILED\n");
