@@ -269,16 +269,18 @@ int count_reports(const Outcome& out, lao::ReportKind kind) {
   return count;
 }
 
-// Noiseless pull-in from a small code and Doppler offset
+// Noiseless pull-in from a small code and Doppler offset. The PLL pulls in alone, because the FLL
+// stays off once the first window shows phase lock, and its slowest mode decays at 1.9 per second,
+// so the run is 1.2 s long.
 void test_tracking() {
   Scenario scenario;
   scenario.noise = false;
   scenario.code_offset = 0.03;
   scenario.doppler_offset = 5.0;
-  scenario.samples = 20000ull * 600;
+  scenario.samples = 20000ull * 1200;
   Outcome out = run_closed_loop(scenario);
 
-  check(out.dumps.size() >= 598, "one dump per epoch", std::to_string(out.dumps.size()));
+  check(out.dumps.size() >= 1198, "one dump per epoch", std::to_string(out.dumps.size()));
   check(std::abs(out.code_error) < 0.01, "DLL settles on the code", format("%g chip", out.code_error));
   check(std::abs(out.doppler_error) < 0.5, "PLL settles on the Doppler", format("%g Hz", out.doppler_error));
   check(out.epoch_offset == 0, "epoch count follows the signal", std::to_string(out.epoch_offset));
