@@ -109,8 +109,8 @@ for 1 ms updates. Gains are per update, so for another update interval T they ar
 software as K1 = b3 w0 T, K2 = a3 w0^2 T^2, K3 = w0^3 T^3 and C1 = 4 Bn T / (1 + 2 Bn T). AID is
 2^22 / 116.5, the ratio of the E5 carrier to the chip rate. The lock thresholds ask for a mean
 in-phase prompt of half the prompt length, a mean frequency error of 1/32 cycle per update and a
-mean code error of 0.35 chip (see Lock detectors and C/N0). ``SPTH`` is half the sideband discriminator output at a
-1/3-chip error for the reset ``OFF_SB`` of 64 (see Side-peak monitor).
+mean code error of 0.35 chip (see Lock detectors and C/N0). ``SPTH`` is half the sideband
+discriminator output at a 1/3-chip error for the reset ``OFF_SB`` of 64 (see Side-peak monitor).
 
 Channel state
 -------------
@@ -369,9 +369,10 @@ When ``win_cnt`` reaches W = 2^WL the window closes:
 * The C/N0 estimate is computed and reported (below).
 * The side-peak monitor decides (see Side-peak monitor).
 * ``plock`` is set when ``i_sum > 0`` and ``L2(a_sum) - L2(i_sum) <= PTH``, and always when
-  ``PTH`` is 0xFFFF. With
-  ``fok = (fe_sum >> WL) <= FTH``, ``flock = plock or fok or not missed``, and then
-  ``missed = not plock and not fok``. ``clock = (ce_sum >> WL) <= CTH``.
+  ``PTH`` is 0xFFFF.
+* With ``fok = (fe_sum >> WL) <= FTH``, ``flock = plock or fok or not missed``, and then
+  ``missed = not plock and not fok``.
+* ``clock = (ce_sum >> WL) <= CTH``.
 * Lock is ``plock and clock`` in a window in which the side-peak monitor made no correction. If
   lock is set and ``locked`` was clear, a lock report is sent; if lock is clear and ``locked`` was
   set, a loss report is sent. ``locked`` takes the lock value.
