@@ -68,6 +68,8 @@ module lao_trk_lock
   logic [LSUM_W-1:0] fe_next;
   logic [LSUM_W-1:0] ce_next;
   logic [MAG_W-1:0] mag_change;
+  logic [MAG_W:0] mag_ahead;  // prompt minus previous magnitude, sign on top
+  logic [MAG_W-1:0] mag_behind;
   logic signed [16:0] phase_margin;
   logic [MAG_W-1:0] mag_change_q;
   logic plock_now;
@@ -76,7 +78,11 @@ module lao_trk_lock
 
   // WINDOW SUMS
   always_comb begin
-    mag_change = (mag_prompt >= st.mag_prev) ? mag_prompt - st.mag_prev : st.mag_prev - mag_prompt;
+    // Both differences are formed at once and the sign of one picks the result, which keeps a
+    // comparator out of the path from the state register.
+    mag_ahead  = {1'b0, mag_prompt} - {1'b0, st.mag_prev};
+    mag_behind = st.mag_prev - mag_prompt;
+    mag_change = mag_ahead[MAG_W] ? mag_behind : mag_ahead[MAG_W-1:0];
     a_next = st.a_sum + ASUM_W'(mag_prompt);
     d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change_q) : '0);
     i_next = st.i_sum + ISUM_W'(i_term);
