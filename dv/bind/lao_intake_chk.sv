@@ -3,8 +3,9 @@ module lao_intake_chk #(
   parameter int unsigned FIFO_DEPTH = 4
 ) (
   input logic        clk,
-  input logic        rst_n,
-  input logic        pop,
+  input logic        rst_n_port,
+  input logic        rst_n_unit,
+  input logic        ready,
   input logic        valid,
   input logic        rq_valid,
   input logic        drop,
@@ -16,6 +17,17 @@ module lao_intake_chk #(
   input logic [31:0] hist_seq
 );
 
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
+
   logic settled;
 
   // The guards sit in the antecedents because disable iff reads current values, which already
@@ -25,8 +37,12 @@ module lao_intake_chk #(
   end
 
   // SEQUENCER HANDSHAKE
-  a_pop_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> valid);
+  // The head sample is offered exactly while the FIFO holds one, and leaves only with ready.
+  a_valid_when_held :
+  assert property (@(posedge clk) !rst_n || valid == (fifo_count != '0));
+  a_hold_without_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && valid && !ready && !rq_valid |=> !rst_n || fifo_count == $past(fifo_count));
 
   // OVERRUN RULES
   a_drop_only_when_full :
@@ -40,17 +56,17 @@ module lao_intake_chk #(
   a_drop_sets_flag :
   assert property (@(posedge clk) disable iff (!rst_n) drop |=> overrun && overrun_count != '0);
 
-  a_flag_sticky :
+  a_overrun_flag_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       overrun
   ) && !$past(
       overrun_clear
   ) |-> overrun);
 
-  a_count_implies_flag :
+  a_overrun_count_sets_flag :
   assert property (@(posedge clk) disable iff (!rst_n) overrun_count != '0 |-> overrun);
 
-  a_count_step :
+  a_overrun_count_steps :
   assert property (@(posedge clk) disable iff (!rst_n) settled && !$past(
       overrun_clear
   ) |-> overrun_count == $past(
@@ -61,7 +77,7 @@ module lao_intake_chk #(
       overrun_count
   ) != '1));
 
-  a_clear :
+  a_clear_restarts_count :
   assert property (@(posedge clk) disable iff (!rst_n) settled && $past(
       overrun_clear
   ) |-> overrun_count == 32'($past(
@@ -71,12 +87,12 @@ module lao_intake_chk #(
   ));
 
   // HISTOGRAM SEQUENCE
-  a_seq_step :
+  a_hist_seq_steps_on_done :
   assert property (@(posedge clk) disable iff (!rst_n) settled |-> hist_seq == $past(
       hist_seq
   ) + 32'(hist_done));
 
-  a_done_single :
+  a_hist_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) hist_done |=> !hist_done);
 
 endmodule

@@ -5,8 +5,15 @@ module lao_nco_chk
     parameter int unsigned NUM_ENGINES = 8
 ) (
     input logic                       clk,
-    input logic                       rst_n,
-    input logic                       pop,
+    input logic                       rst_n_port,
+    input logic                       rst_n_unit,
+    input logic                       take,
+    input logic                       ready,
+    input logic                       seq_valid,
+    input logic      [    SLOT_W-1:0] seq_slot,
+    input logic      [    SLOT_W-1:0] req_slot,
+    input logic      [    SLOT_W-1:0] upd_slot,
+    input logic      [    SLOT_W-1:0] meas_slot,
     input slot_t                      slot,
     input tick_t    [NUM_ENGINES-1:0] tick,
     input rep_cfg_t [NUM_ENGINES-1:0] cfg,
@@ -17,7 +24,18 @@ module lao_nco_chk
 );
 
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
-  localparam int unsigned POP_TO_SLOT = 5;
+
+  // CHECKER RESET
+  // The unit's flops take their reset from a registered copy of rst_n, which changes at the
+  // clock edge. A copy taken at the falling edge holds, across each rising edge, the value that
+  // the flops see there, so the checks pause exactly while the unit is reset.
+  logic rst_n_seen;
+  logic rst_n;
+
+  always @(negedge clk) rst_n_seen <= rst_n_unit;
+
+  assign rst_n = rst_n_seen && rst_n_port;
+  localparam int unsigned TAKE_TO_SLOT = 5;
 
   // CHANNEL HISTORY FROM THE TICKS
   logic  [     RATIO_W-1:0]               ratio_q    [NUM_CHANNELS];
@@ -122,19 +140,19 @@ module lao_nco_chk
   // The single-expression properties are also written as one clocked expression with the reset
   // folded in, the only form the proof flow reads.
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_engine
-    a_scp :
+    a_scp_is_code_times_ratio :
     assert property (@(posedge clk) !rst_n || scp_ok[e]);
-    a_chip_step :
+    a_chip_step_matches_phase :
     assert property (@(posedge clk) !rst_n || chip_ok[e]);
-    a_sec_follow :
+    a_sec_index_follows_wraps :
     assert property (@(posedge clk) !rst_n || sec_ok[e]);
-    a_advance :
+    a_phase_advances_by_rate :
     assert property (@(posedge clk) !rst_n || advance_ok[e]);
-    a_dump_istart :
+    a_dump_starts_integration :
     assert property (@(posedge clk) !rst_n || dump_ok[e]);
-    a_dump_istart_seq :
+    a_dump_starts_integration_seq :
     assert property (@(posedge clk) disable iff (!rst_n) tick[e].dump |-> tick[e].istart);
-    a_idle_quiet :
+    a_idle_slot_quiet :
     assert property (@(posedge clk)
       !rst_n || slot.valid || !(tick[e].run || tick[e].prefill || tick[e].cfg_load));
   end
@@ -144,17 +162,17 @@ module lao_nco_chk
   logic [     SLOT_W-1:0] last_slot_q;
   logic [     TIME_W-1:0] last_time_q;
   smp_t                   last_smp_q;
-  logic [POP_TO_SLOT-1:0] pop_hist_q;
+  logic [TAKE_TO_SLOT-1:0] take_hist_q;
   logic                   follows;
   logic                   order_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_valid_q <= 1'b0;
-      pop_hist_q   <= '0;
+      take_hist_q   <= '0;
     end else begin
       last_valid_q <= slot.valid;
-      pop_hist_q   <= {pop_hist_q[POP_TO_SLOT-2:0], pop};
+      take_hist_q   <= {take_hist_q[TAKE_TO_SLOT-2:0], take};
     end
     last_slot_q <= slot.slot;
     last_time_q <= slot.time_at;
@@ -177,15 +195,70 @@ module lao_nco_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     slot.valid && slot.slot == 2'd0 |=> slot.valid && slot.slot == 2'd1 ##1
                                         slot.valid && slot.slot == 2'd2);
-  a_pop_to_slot :
-  assert property (@(posedge clk) !rst_n || !pop_hist_q[POP_TO_SLOT-1] ||
+  a_take_to_slot :
+  assert property (@(posedge clk) !rst_n || !take_hist_q[TAKE_TO_SLOT-1] ||
                                    (slot.valid && slot.slot == 2'd0));
-  a_pop_to_slot_seq :
+  a_take_to_slot_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop |-> ##POP_TO_SLOT slot.valid && slot.slot == 2'd0);
-  a_slot_from_pop :
+    take |-> ##TAKE_TO_SLOT slot.valid && slot.slot == 2'd0);
+  a_slot_from_take :
   assert property (@(posedge clk) !rst_n ||
-                                     !(slot.valid && slot.slot == 2'd0 && !pop_hist_q[POP_TO_SLOT-1]));
+                                     !(slot.valid && slot.slot == 2'd0 && !take_hist_q[TAKE_TO_SLOT-1]));
+
+  // SLOT INDICES
+  // Every slot number that selects one of a lane's three channel entries stays below SLOTS.
+  a_seq_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(seq_slot) < SLOTS);
+  a_req_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(req_slot) < SLOTS);
+  a_upd_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(upd_slot) < SLOTS);
+  a_meas_slot_range :
+  assert property (@(posedge clk) !rst_n || 32'(meas_slot) < SLOTS);
+  a_bus_slot_range :
+  assert property (@(posedge clk) !rst_n || !slot.valid || 32'(slot.slot) < SLOTS);
+
+  // SLOT SERVICE
+  // The same properties as the slot sequence proof: served holds the slots of the current sample
+  // seen so far, so every slot follows exactly the slots below it.
+  logic             took_q;
+  logic [SLOTS-1:0] served_q;
+  logic [SLOTS-1:0] slot_bit;
+
+  assign slot_bit = seq_valid ? SLOTS'(1) << seq_slot : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      took_q   <= 1'b0;
+      served_q <= '0;
+    end else begin
+      took_q   <= take;
+      served_q <= (seq_valid && seq_slot == SLOT_W'(SLOTS - 1)) ? '0 : served_q | slot_bit;
+    end
+  end
+
+  a_slot_in_turn :
+  assert property (@(posedge clk)
+    !rst_n || !seq_valid || served_q == SLOTS'((1 << seq_slot) - 1));
+  a_no_gap :
+  assert property (@(posedge clk) !rst_n || served_q == '0 || seq_valid);
+  a_take_starts :
+  assert property (@(posedge clk) !rst_n || !took_q || (seq_valid && seq_slot == '0));
+  a_start_taken :
+  assert property (@(posedge clk) !rst_n || !(seq_valid && seq_slot == '0) || took_q);
+  a_each_slot_once_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |=> seq_valid && seq_slot == 2'd0 ##1 seq_valid && seq_slot == 2'd1
+             ##1 seq_valid && seq_slot == 2'd2);
+
+  // SAMPLE HANDSHAKE
+  // The sequencer takes one sample every three cycles at most, and is ready whenever idle.
+  a_take_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take ##1 !take);
+  a_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !seq_valid |=> ready || seq_valid);
+  a_req_ready_in_reset :
+  assert property (@(posedge clk) !rst_n_port |-> !req_ready);
 
   // REQUESTS
   // Answers come in request order, so the arrival times of the open requests form a queue.

@@ -48,46 +48,83 @@ module lao_trk_lock
 );
 
   localparam int unsigned CN0_CONST = 5795;
+  localparam int unsigned A_LOW_W = ASUM_W / 2;
+  localparam int unsigned M_LOW_W = MAG_W / 2;
+  localparam int unsigned M_HIGH_W = MAG_W - M_LOW_W;
+  localparam int unsigned I_LOW_W = ISUM_W / 2;
   localparam int unsigned NUM_LOGS = 5;
 
-  logic [SUM_W-1:0] prompt_i;
-  logic [SUM_W-1:0] prompt_q;
-  logic signed [SUM_W+1:0] i_term;  // in-phase prompt, or abs(I) - abs(Q) in the Costas stage
   logic [ASUM_W-1:0] a_final;
   logic [ASUM_W-1:0] d_final;
-  logic signed [ISUM_W-1:0] i_final;
-  logic freq_ok;
-  logic code_ok;
   logic [2:0] log_idx;
   logic [15:0] log_val[NUM_LOGS];
   logic [15:0] cn0;
+  logic [SUM_W-1:0] prompt_i;
+  logic [SUM_W-1:0] prompt_q;
+  logic signed [SUM_W+1:0] i_term;  // in-phase prompt, or abs(I) - abs(Q) in the Costas stage
+  logic signed [ISUM_W-1:0] i_final;
+  logic freq_ok;
+  logic code_ok;
 
   logic [ASUM_W-1:0] a_next;
   logic [ASUM_W-1:0] d_next;
   logic signed [ISUM_W-1:0] i_next;
+  logic [ISUM_W-1:0] i_wide;
+  logic [I_LOW_W:0] i_low_q;
   logic [LSUM_W-1:0] fe_next;
   logic [LSUM_W-1:0] ce_next;
+  logic [LSUM_W-1:0] fe_add;
+  logic [LSUM_W-1:0] ce_add;
+  logic [LSUM_W-1:0] fe_sum_q;
+  logic [LSUM_W-1:0] ce_sum_q;
+  logic [A_LOW_W:0] d_low_q;
+  logic [MAG_W-1:0] mag_step;  // magnitude change added to the d sum
   logic [MAG_W-1:0] mag_change;
-  logic [MAG_W:0] mag_ahead;  // prompt minus previous magnitude, sign on top
-  logic [MAG_W-1:0] mag_behind;
-  logic signed [16:0] phase_margin;
   logic [MAG_W-1:0] mag_change_q;
+  logic [A_LOW_W:0] a_low_q;
+  logic [M_LOW_W:0] rise_low_q;  // lower halves of mag_prompt - mag_prev and the reverse
+  logic [M_LOW_W:0] fall_low_q;
+  logic [M_HIGH_W:0] rise_high;
+  logic [M_HIGH_W-1:0] fall_high;
+  logic [MAG_W-1:0] prompt_inverted;
+  logic [MAG_W-1:0] prev_inverted;
+  logic signed [16:0] phase_margin;
   logic plock_now;
   logic lock_now;
   logic [63:0] log_in;
+  logic [63:0] log_in_q;
+  logic [2:0] log_slot;
 
-  // WINDOW SUMS
+  // WINDOW SUMS AND DETECTORS
   always_comb begin
-    // Both differences are formed at once and the sign of one picks the result, which keeps a
-    // comparator out of the path from the state register.
-    mag_ahead  = {1'b0, mag_prompt} - {1'b0, st.mag_prev};
-    mag_behind = st.mag_prev - mag_prompt;
-    mag_change = mag_ahead[MAG_W] ? mag_behind : mag_ahead[MAG_W-1:0];
-    a_next = st.a_sum + ASUM_W'(mag_prompt);
-    d_next = st.d_sum + (st.prev_valid ? ASUM_W'(mag_change_q) : '0);
-    i_next = st.i_sum + ISUM_W'(i_term);
-    fe_next = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
-    ce_next = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
+    prompt_inverted = ~mag_prompt;
+    prev_inverted = ~st.mag_prev;
+    rise_high = (M_HIGH_W + 1)'(mag_prompt[MAG_W-1:M_LOW_W]) +
+        (M_HIGH_W + 1)'(prev_inverted[MAG_W-1:M_LOW_W]) + (M_HIGH_W + 1)'(rise_low_q[M_LOW_W]);
+    fall_high = st.mag_prev[MAG_W-1:M_LOW_W] + prompt_inverted[MAG_W-1:M_LOW_W] +
+        M_HIGH_W'(fall_low_q[M_LOW_W]);
+    mag_change = rise_high[M_HIGH_W] ? {rise_high[M_HIGH_W-1:0], rise_low_q[M_LOW_W-1:0]} :
+        {fall_high[M_HIGH_W-1:0], fall_low_q[M_LOW_W-1:0]};
+    a_next = {
+      st.a_sum[ASUM_W-1:A_LOW_W] + (ASUM_W - A_LOW_W)'(mag_prompt[MAG_W-1:A_LOW_W]) +
+          (ASUM_W - A_LOW_W)'(a_low_q[A_LOW_W]),
+      a_low_q[A_LOW_W-1:0]
+    };
+    mag_step = st.prev_valid ? mag_change_q : '0;
+    d_next = {
+      st.d_sum[ASUM_W-1:A_LOW_W] + (ASUM_W - A_LOW_W)'(mag_step[MAG_W-1:A_LOW_W]) +
+          (ASUM_W - A_LOW_W)'(d_low_q[A_LOW_W]),
+      d_low_q[A_LOW_W-1:0]
+    };
+    i_wide = ISUM_W'(i_term);
+    i_next = {
+      st.i_sum[ISUM_W-1:I_LOW_W] + i_wide[ISUM_W-1:I_LOW_W] + (ISUM_W - I_LOW_W)'(i_low_q[I_LOW_W]),
+      i_low_q[I_LOW_W-1:0]
+    };
+    fe_add = st.fe_sum + ((err_freq < 0) ? -LSUM_W'(err_freq) : LSUM_W'(err_freq));
+    ce_add = st.ce_sum + ((d_main < 0) ? -LSUM_W'(d_main) : LSUM_W'(d_main));
+    fe_next = fe_sum_q;
+    ce_next = ce_sum_q;
 
     st_lock = st;
     st_lock.mag_prev = mag_prompt;
@@ -120,7 +157,8 @@ module lao_trk_lock
   assign phase_margin = 17'(log_val[0]) - 17'(log_val[4]);
   assign lock_now     = plock_now && code_ok && !side_fire;
 
-  assign log_done      = log_idx == 3'(NUM_LOGS);
+  assign log_done      = log_idx == 3'(NUM_LOGS + 1);
+  assign log_slot      = log_idx - 3'd1;
   assign lock_rpt_set  = report_step && (lock_now != st.locked);
   assign cn0_rpt_set   = report_step;
   assign cn0_rpt_kind  = RPT_CN0;
@@ -131,13 +169,21 @@ module lao_trk_lock
   assign clock         = code_ok;
   assign locked        = lock_now;
 
-  // PROMPT TERM, WINDOW CLOSE, LOGARITHMS AND ESTIMATE
-  // The magnitude change is taken from a register, because the prompt magnitude and the state are
-  // settled for many cycles before the window step, and the difference and the sum do not fit in
-  // one cycle.
+  // WINDOW CLOSE, LOGARITHMS AND ESTIMATE
+  // The window sums, the magnitude change and the lower halves of the wide sums are taken from
+  // registers, because the magnitudes, the errors and the state are settled for many cycles before
+  // the window step, and the sums and the detectors behind them do not fit in one cycle.
   always_ff @(posedge clk) begin
     mag_change_q <= mag_change;
-
+    rise_low_q   <= (M_LOW_W + 1)'(mag_prompt[M_LOW_W-1:0]) +
+        (M_LOW_W + 1)'(prev_inverted[M_LOW_W-1:0]) + (M_LOW_W + 1)'(1);
+    fall_low_q   <= (M_LOW_W + 1)'(st.mag_prev[M_LOW_W-1:0]) +
+        (M_LOW_W + 1)'(prompt_inverted[M_LOW_W-1:0]) + (M_LOW_W + 1)'(1);
+    a_low_q <= (A_LOW_W + 1)'(st.a_sum[A_LOW_W-1:0]) + (A_LOW_W + 1)'(mag_prompt[A_LOW_W-1:0]);
+    d_low_q <= (A_LOW_W + 1)'(st.d_sum[A_LOW_W-1:0]) + (A_LOW_W + 1)'(mag_step[A_LOW_W-1:0]);
+    i_low_q  <= (I_LOW_W + 1)'(st.i_sum[I_LOW_W-1:0]) + (I_LOW_W + 1)'(i_wide[I_LOW_W-1:0]);
+    fe_sum_q <= fe_add;
+    ce_sum_q <= ce_add;
     if (prompt_step) begin
       prompt_i <= (pilot || !prompt.i[SUM_W-1]) ? prompt.i : -prompt.i;
       prompt_q <= (pilot || !prompt.q[SUM_W-1]) ? prompt.q : -prompt.q;
@@ -160,13 +206,16 @@ module lao_trk_lock
       log_idx <= '0;
     end
 
+    // Each logarithm is taken of an input registered in the step before, because the input
+    // choice and the logarithm do not fit in one cycle, so the estimate follows one step later.
     if (log_step) begin
-      log_idx <= log_idx + 1'b1;
-      if (log_idx < 3'(NUM_LOGS)) begin
-        log_val[log_idx] <= log2_q88(log_in);
-      end else begin
+      log_idx  <= log_idx + 1'b1;
+      log_in_q <= log_in;
+      if (log_idx == 3'(NUM_LOGS + 1)) begin
         cn0_x <= 20'sd2 * (20'(log_val[0]) - 20'(log_val[1])) + 20'(CN0_CONST) -
                  20'(log_val[2]) - 20'(log_val[3]) + 20'sd8192;
+      end else if (log_idx != 3'd0) begin
+        log_val[log_slot] <= log2_q88(log_in_q);
       end
     end
 
