@@ -15,7 +15,7 @@ constexpr double kSampleRate = 120e6;
 constexpr double kSamplesPerEpoch = 4400.0;
 
 // Reset loop settings with a window of four updates, so lock can be declared within a short run,
-// and an FLL four times the reset gain, so the 3 kHz start pulls in within the run.
+// and the FLL gain of the former reset.
 void loop_settings(lao::ChannelSettings& s) {
   s.loop[0] = (2999u << 16) | 2005u;
   s.loop[1] = (8192u << 16) | 8896u;
