@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdlib>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -14,7 +15,11 @@ using tb::Expect;
 
 namespace {
 
-constexpr double kTwo32 = 4294967296.0;
+using tests::code_error;
+using tests::dumps_of;
+using tests::kTwo32;
+using tests::loop_gains;
+using tests::meas_of;
 
 // HELPERS
 
@@ -72,22 +77,6 @@ void detach(Bench& bench) {
   bench.samples.strobe_samples.clear();
 }
 
-std::vector<lao::Dump> dumps_of(const std::vector<lao::Dump>& all, unsigned chan) {
-  std::vector<lao::Dump> out;
-  for (const auto& dump : all) {
-    if (dump.chan == static_cast<int>(chan)) out.push_back(dump);
-  }
-  return out;
-}
-
-std::vector<lao::Meas> meas_of(const std::vector<lao::Meas>& all, unsigned chan) {
-  std::vector<lao::Meas> out;
-  for (const auto& latch : all) {
-    if (latch.chan == static_cast<int>(chan) && latch.running) out.push_back(latch);
-  }
-  return out;
-}
-
 void clear_records(Bench& bench) {
   for (auto& queue : bench.records.dumps) queue.clear();
   for (auto& queue : bench.records.meas) queue.clear();
@@ -111,79 +100,31 @@ lao::ChannelSettings quiet_settings(uint32_t code_len, uint64_t start, unsigned 
 
 // SIGNAL-DRIVEN CHANNELS
 
-// Loop gains of the reset bandwidths recomputed for an update of `seconds`, with a window of
-// 2^window_log2 updates.
-void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_log2) {
-  const double w0 = 10.0 / 0.7845;
-  const auto word = [](double value, double scale) {
-    return static_cast<uint32_t>(std::lround(value * scale)) & 0xFFFFu;
-  };
-  const double bt = 5.0 * seconds;
-  s.loop[0] = word(2.4 * w0 * seconds, 65536.0) | (word(1.1 * w0 * w0 * seconds * seconds, 16777216.0) << 16);
-  s.loop[1] = word(std::pow(w0 * seconds, 3.0), kTwo32) | (2048u << 16);
-  s.loop[2] = word(4.0 * bt / (1.0 + 2.0 * bt), 65536.0);
-  s.loop[3] = 36003u | (window_log2 << 16) | (80u << 24);
-  s.loop[4] = 440u | (2048u << 16);
-  s.loop[5] = 22938u | (9216u << 16);
-  s.loop[6] = 0;
-  s.loop[7] = 0;
-}
-
-// Settings that start on `start` with the generator's true NCO words, offset by a code error
-// (chips, replica late when positive) and a Doppler error (Hz).
-lao::ChannelSettings on_signal(const lao::SignalGenerator& generator, const uint8_t sec_len[4],
-                               uint64_t start, double sample_rate, double code_error, double doppler_error) {
-  lao::ChannelSettings s;
-  s.code_len = generator.code_len();
-  for (unsigned k = 0; k < 4; ++k) s.sec_len[k] = sec_len[k];
-  s.start = start;
-  s.sec_valid = true;
-  s.sync_en = false;
-  s.data_en = false;
-  s.n_int = 1;
-  s.n_ext = 1;
-  s.mode = 0;
-  const lao::NcoStart truth = generator.nco_start(start);
-  s.carr_phase = truth.carr_phase;
-  s.carr_freq = truth.carr_freq + static_cast<int32_t>(std::lround(doppler_error / sample_rate * kTwo32));
-  s.code_rate = truth.code_rate;
-  const int64_t span = int64_t(s.code_len) << 32;
-  int64_t phase = (int64_t(truth.code_chip) << 32) + truth.code_frac -
-                  static_cast<int64_t>(std::llround(code_error * kTwo32));
-  int64_t wraps = 0;
-  while (phase < 0) {
-    phase += span;
-    --wraps;
-  }
-  while (phase >= span) {
-    phase -= span;
-    ++wraps;
-  }
-  s.code_chip = static_cast<uint16_t>(phase >> 32);
-  s.code_frac = static_cast<uint32_t>(phase);
-  for (unsigned k = 0; k < 4; ++k) {
-    const int length = s.sec_len[k];
-    s.sec_phase[k] = static_cast<uint8_t>(((truth.sec_phase[k] + wraps) % length + length) % length);
-  }
-  return s;
-}
-
-double code_error(const lao::SignalGenerator& generator, uint64_t sample, uint16_t chip, uint32_t frac) {
-  const lao::Truth truth = generator.truth(sample);
-  const double length = generator.code_len();
-  double error = chip + frac / kTwo32 - (truth.chip + truth.chip_fraction);
-  if (error > length / 2.0) error -= length;
-  if (error < -length / 2.0) error += length;
-  return error;
-}
-
 double doppler_hz(int32_t carr_freq, double sample_rate) { return carr_freq / kTwo32 * sample_rate; }
+
+// Reports of the loop processor for channels run open loop, from the model's dumps. The loop
+// processor still runs with zero gains, so its lock detectors and C/N0 estimate do too.
+std::vector<lao::Report> open_loop_reports(Bench& bench, const std::vector<lao::Dump>& dumps,
+                                           const std::map<unsigned, lao::ChannelSettings>& settings,
+                                           const std::map<unsigned, lao::ChannelCodes>& codes) {
+  lao::LoopModel loop(bench.build.data_taps);
+  std::vector<lao::Report> reports;
+  for (const auto& dump : dumps) {
+    const unsigned chan = static_cast<unsigned>(dump.chan);
+    if (!settings.count(chan) || !codes.count(chan)) continue;
+    const auto out = loop.process(dump, settings.at(chan), codes.at(chan).secondary);
+    reports.insert(reports.end(), out.reports.begin(), out.reports.end());
+  }
+  return reports;
+}
 
 // Compares the dumps, measurements and events of one channel with the closed-loop model.
 void compare_closed_loop(Bench& bench, unsigned chan, const std::vector<lao::Dump>& dumps,
-                         const std::vector<lao::Meas>& meas, const std::vector<lao::Report>& reports) {
+                         const std::vector<lao::Meas>& meas, const std::vector<lao::Report>& reports,
+                         const std::map<unsigned, uint8_t>& modes) {
   tests::compare_dumps(bench, chan, dumps_of(dumps, chan));
   tests::compare_meas(bench, chan, meas_of(meas, chan));
+  bench.records.check_meas_status(chan, dumps, reports, modes);
   for (const auto kind : {lao::REPORT_SYNC, lao::REPORT_SIDE}) {
     const unsigned event = kind == lao::REPORT_SYNC ? LAO_EVT_SYNC : LAO_EVT_SIDE_PEAK;
     std::vector<uint32_t> expected;
@@ -235,7 +176,7 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
   const uint64_t start = 400;
   const std::vector<double> errors = {1.0 / 3.0, -1.0 / 3.0};
   for (unsigned chan = 0; chan < errors.size(); ++chan) {
-    lao::ChannelSettings s = on_signal(generator, sec_len, start + 7 * chan, kSampleRate, errors[chan], 0.0);
+    lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, start + 7 * chan, kSampleRate, errors[chan], 0.0);
     loop_gains(s, epoch_seconds, 3);
     s.loop[5] = 22938u | (spth << 16);
     s.off_fb = 13;
@@ -313,7 +254,7 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
       bench.check(std::abs(mean) >= static_cast<int32_t>(spth) && rounded == 0,
                   "channel %u: window mean %d does not show the narrow case", chan, mean);
     }
-    compare_closed_loop(bench, chan, dumps, meas, reports);
+    compare_closed_loop(bench, chan, dumps, meas, reports, {{1, 0}});
   }
   bench.check(bench.read(LAO_LATE_CHANNELS) == 0, "late updates");
   clear_records(bench);
@@ -441,7 +382,7 @@ LAO_TEST(review_sync, "top-review-sync") {
   lao::SignalGenerator generator(config, codes);
 
   const unsigned chan = 7;
-  lao::ChannelSettings s = on_signal(generator, sec_len, 300, kSampleRate, 0.0, 0.0);
+  lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, 300, kSampleRate, 0.0, 0.0);
   loop_gains(s, samples_per_epoch / kSampleRate, 2);
   s.loop[3] = (s.loop[3] & 0x00FFFFFFu) | (23u << 24);
   s.sec_valid = false;
@@ -497,7 +438,7 @@ LAO_TEST(review_sync, "top-review-sync") {
   bench.note("%zu dumps, %zu with the secondary wipe, %zu of four epochs", got.size(), wiped, long_dumps);
   bench.check(long_dumps >= 2, "only %zu four-epoch dumps after the sync", long_dumps);
   bench.check(bench.read(LAO_LATE_CHANNELS) == 0, "late updates during the sync search");
-  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports());
+  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports(), {{1, 0}});
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -686,6 +627,8 @@ LAO_TEST(review_cycles, "top-review-cycles") {
   const int32_t retuned = -0x2468ACE;
   const uint8_t sec_len[4] = {20, 100, 4, 100};
   std::vector<lao::ChannelSettings> settings;
+  std::map<unsigned, lao::ChannelSettings> settings_by_chan;
+  std::map<unsigned, lao::ChannelCodes> codes_by_chan;
   for (size_t n = 0; n < channels.size(); ++n) {
     lao::ChannelSettings s = quiet_settings(code_len, 200 + 11 * n, epoch_samples);
     s.carr_freq = frequencies[n];
@@ -698,6 +641,8 @@ LAO_TEST(review_cycles, "top-review-cycles") {
     bench.command(channels[n], LAO_OP_TRACK_JOINT, static_cast<uint8_t>(0x60 + n), Expect::superseded());
     model.start(static_cast<int>(channels[n]), s);
     settings.push_back(s);
+    settings_by_chan[channels[n]] = s;
+    codes_by_chan[channels[n]] = codes;
   }
 
   const std::vector<uint64_t> strobes = {3001, 9000, 17117, 26000, 38005, 51234, 60000};
@@ -754,7 +699,13 @@ LAO_TEST(review_cycles, "top-review-cycles") {
               static_cast<unsigned long long>(commit));
 
   const auto meas = model.take_meas();
-  for (unsigned chan : channels) tests::compare_meas(bench, chan, meas_of(meas, chan));
+  const auto dumps = model.take_dumps();
+  const auto reports = open_loop_reports(bench, dumps, settings_by_chan, codes_by_chan);
+  for (unsigned chan : channels) {
+    tests::compare_meas(bench, chan, meas_of(meas, chan));
+    // the retune keeps the mode and makes generation 2
+    bench.records.check_meas_status(chan, dumps, reports, {{1, 0}, {2, 0}});
+  }
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -789,7 +740,7 @@ LAO_TEST(review_mode_doppler, "top-review-mode-doppler") {
   lao::SignalGenerator generator(config, codes);
 
   const unsigned chan = 16;
-  lao::ChannelSettings s = on_signal(generator, sec_len, 300, kSampleRate, 0.0, start_error);
+  lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, 300, kSampleRate, 0.0, start_error);
   loop_gains(s, samples_per_epoch / kSampleRate, 2);
   tests::load_codes(bench, chan, codes);
   model.load_codes(static_cast<int>(chan), codes.primary, codes.secondary);
@@ -830,7 +781,9 @@ LAO_TEST(review_mode_doppler, "top-review-mode-doppler") {
                 "dump %u after the mode change is %.1f Hz off the signal", after, error_hz);
   }
   bench.check(after >= 8, "only %u dumps after the mode change", after);
-  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports());
+  // generation 1 tracks joint, the mode change to E5a makes generation 2
+  compare_closed_loop(bench, chan, model.take_dumps(), model.take_meas(), loop.take_reports(),
+                      {{1, 0}, {2, 1}});
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
 }
@@ -852,6 +805,8 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
 
   const uint8_t sec_len[4] = {20, 100, 4, 100};
   const std::vector<unsigned> channels = {0, 1, 2, 10, 23};
+  std::map<unsigned, lao::ChannelSettings> settings_by_chan;
+  std::map<unsigned, lao::ChannelCodes> codes_by_chan;
   for (size_t n = 0; n < channels.size(); ++n) {
     lao::ChannelSettings s = quiet_settings(130, 200 + 3 * n, 4300);
     s.carr_freq = 0x01234567 * static_cast<int32_t>(n + 1);
@@ -862,6 +817,8 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
     bench.write_ok(LAO_CH_BASE(channels[n]) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
     bench.command(channels[n], LAO_OP_TRACK_JOINT, static_cast<uint8_t>(0x60 + n), Expect::superseded());
     model.start(static_cast<int>(channels[n]), s);
+    settings_by_chan[channels[n]] = s;
+    codes_by_chan[channels[n]] = codes;
   }
 
   // Pairs closer than the measurement holdoff of 1,024 samples keep only their first strobe, and the
@@ -879,11 +836,14 @@ LAO_TEST(review_meas_pair, "top-review-meas-pair") {
               bench.read(LAO_MEAS_COUNT), model.meas_count());
   bench.check(bench.read(LAO_DROP_MEAS) == 0, "%u measurement records dropped", bench.read(LAO_DROP_MEAS));
   const auto meas = model.take_meas();
+  const auto dumps = model.take_dumps();
+  const auto reports = open_loop_reports(bench, dumps, settings_by_chan, codes_by_chan);
   for (unsigned chan : channels) {
     std::string times;
     for (const auto& record : bench.records.meas[chan]) times += " " + std::to_string(record.time);
     bench.note("channel %u measurement times:%s", chan, times.c_str());
     tests::compare_meas(bench, chan, meas_of(meas, chan));
+    bench.records.check_meas_status(chan, dumps, reports, {{1, 0}});
   }
   clear_records(bench);
   tests::drain_commands(bench, 0xEE);
