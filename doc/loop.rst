@@ -335,9 +335,10 @@ The errors are spread over the input count to give per-sample rates:
 Filters
 -------
 
-The FLL is on while ``flock`` is clear. It is off after reinitialisation, comes on after two
-windows in a row that show neither phase nor frequency lock, and pulls in until a window shows
-either (see Lock detectors and C/N0). The carrier filter is
+The FLL is on while ``flock`` is clear. It is off after reinitialisation and comes on after a
+window that shows neither phase nor frequency lock with a C/N0 estimate of at least 40 dB-Hz, or
+after two such windows in a row at any estimate. It pulls in until a window shows either lock (see
+Lock detectors and C/N0). The carrier filter is
 
 * ``w3 = sat40(w3 + ((K3 x e_n) >>> 16))``
 * ``w2 = sat40(w2 + (w3 >>> 16) + ((K2 x e_n) >>> 24) + fll)`` where ``fll = (F1 x f_n) >>> 16``
@@ -370,7 +371,8 @@ When ``win_cnt`` reaches W = 2^WL the window closes:
 * The side-peak monitor decides (see Side-peak monitor).
 * ``plock`` is set when ``i_sum > 0`` and ``L2(a_sum) - L2(i_sum) <= PTH``, and always when
   ``PTH`` is 0xFFFF.
-* With ``fok = (fe_sum >> WL) <= FTH``, ``flock = plock or fok or not missed``, and then
+* With ``fok = (fe_sum >> WL) <= FTH`` and ``strong = cn0 >= 0x2800`` (40 dB-Hz),
+  ``flock = plock or fok or (not missed and not strong)``, and then
   ``missed = not plock and not fok``.
 * ``clock = (ce_sum >> WL) <= CTH``.
 * Lock is ``plock and clock`` in a window in which the side-peak monitor made no correction. If
@@ -392,7 +394,11 @@ Frequency lock follows phase lock. The mean abs(f) test alone is never met below
 and an FLL that runs at 35 dB-Hz moves the carrier enough to break phase lock, even at a quarter of
 the former gain and even after it has been switched off again. The FLL therefore starts off and
 stays off while the PLL reaches phase lock on its own, and comes on only after two windows in a
-row without phase or frequency lock. The reset ``F1`` is 2048, an FLL of about 8 Hz that removes
+row without phase or frequency lock. A start with a large frequency error on a strong signal must
+not wait that long, so a window without lock whose C/N0 estimate is 40 dB-Hz or more starts the
+FLL at once. The estimate works on the prompt magnitude, which a frequency error does not rotate, so
+it still sees a strong signal that starts well off the carrier as long as the error is small
+against the update rate, and at 35 dB-Hz over 32 updates it stays below the threshold. The reset ``F1`` is 2048, an FLL of about 8 Hz that removes
 1/32 of the frequency error per update.
 
 With the reset settings a joint pilot channel at 35 dB-Hz that starts on the code phase and Doppler

@@ -11,6 +11,8 @@ namespace {
 
 constexpr double TWO_PI = 6.283185307179586476925286766559;
 constexpr double CORDIC_GAIN = 1.6467602581210656;
+constexpr double CHIP_RATE = 10.23e6;
+constexpr double CN0_FLL = 40.0;
 
 double wrap_cycle(double a) { return a - std::floor(a + 0.5); }
 
@@ -103,18 +105,24 @@ void FloatTracker::update() {
   pending_rate_ = rate;
 
   // Lock window
-  a_sum_ += std::abs(taps_[1]);
+  double mag = std::abs(taps_[1]);
+  a_sum_ += mag;
+  if (prev_valid_) d_sum_ += std::abs(mag - mag_prev_);
+  mag_prev_ = mag;
   i_sum_ += taps_[1].real();
   fe_sum_ += std::abs(f);
   ce_sum_ += std::abs(d);
   if (++win_cnt_ >= window_) {
     plock_ = (i_sum_ > 0.0 && std::log2(CORDIC_GAIN * a_sum_ / i_sum_) <= pth_) || pth_ * 256.0 == 65535.0;
     bool freq_ok = fe_sum_ / window_ <= fth_;
-    flock_ = plock_ || freq_ok || !missed_;
+    double cn0 = d_sum_ > 0.0 ? 10.0 * std::log10(4.0 / TWO_PI * (a_sum_ / d_sum_) * (a_sum_ / d_sum_) * CHIP_RATE /
+                                                  (n * dump_rate_))
+                              : 99.0;
+    flock_ = plock_ || freq_ok || (!missed_ && cn0 < CN0_FLL);
     missed_ = !plock_ && !freq_ok;
     locked_ = plock_ && ce_sum_ / window_ <= cth_;
     win_cnt_ = 0;
-    a_sum_ = i_sum_ = fe_sum_ = ce_sum_ = 0.0;
+    a_sum_ = d_sum_ = i_sum_ = fe_sum_ = ce_sum_ = 0.0;
   }
   prev_valid_ = true;
   phi_prev_ = phi;

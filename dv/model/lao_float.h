@@ -76,7 +76,8 @@ class FloatTracker {
   bool prev_valid_ = false;
   double phi_prev_ = 0.0;
   int win_cnt_ = 0;
-  double a_sum_ = 0.0, i_sum_ = 0.0, fe_sum_ = 0.0, ce_sum_ = 0.0;
+  double a_sum_ = 0.0, d_sum_ = 0.0, i_sum_ = 0.0, fe_sum_ = 0.0, ce_sum_ = 0.0;
+  double mag_prev_ = 0.0;
   bool plock_ = false, flock_ = true, missed_ = false, locked_ = false;
 
   std::vector<FloatDump> dumps_;

@@ -344,7 +344,7 @@ LoopOutput LoopModel::process(const Dump& dump, const ChannelSettings& settings,
     st.code_mean = st.ce_sum >> gains.wl;
     st.side_mean = st.sp_cnt == window ? st.sp_sum >> gains.wl : 0;
     bool freq_ok = (st.fe_sum >> gains.wl) <= gains.fth;
-    st.flock = st.plock || freq_ok || !st.missed;
+    st.flock = st.plock || freq_ok || (!st.missed && st.cn0 < loop::CN0_FLL);
     st.missed = !st.plock && !freq_ok;
     st.clock = (st.ce_sum >> gains.wl) <= gains.cth;
     bool lock = st.plock && st.clock && !st.side;

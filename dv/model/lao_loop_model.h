@@ -28,6 +28,9 @@ Vector cordic(int64_t x, int64_t y);
 // Code error in 2^-16 chip from early and late magnitudes and the half spacing in 1/256 chip
 int64_t code_error(int64_t early, int64_t late, int half_spacing);
 
+// Window C/N0 estimate, 40 dB-Hz in 8.8, at which a first window without lock starts the FLL
+constexpr uint16_t CN0_FLL = 10240;
+
 extern const int CORDIC_ANGLE[14];
 extern const int LOG_CORRECTION[16];
 

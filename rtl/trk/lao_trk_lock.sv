@@ -48,6 +48,7 @@ module lao_trk_lock
 );
 
   localparam int unsigned CN0_CONST = 5795;
+  localparam logic [15:0] CN0_FLL = 16'd10240;  // 40 dB-Hz
   localparam int unsigned A_LOW_W = ASUM_W / 2;
   localparam int unsigned M_LOW_W = MAG_W / 2;
   localparam int unsigned M_HIGH_W = MAG_W - M_LOW_W;
@@ -164,7 +165,7 @@ module lao_trk_lock
   assign cn0_rpt_kind  = RPT_CN0;
   assign cn0_rpt_value = {16'd0, cn0};
   assign plock         = plock_now;
-  assign flock         = plock_now || freq_ok || !st.missed;
+  assign flock         = plock_now || freq_ok || (!st.missed && (cn0 < CN0_FLL));
   assign missed        = !plock_now && !freq_ok;
   assign clock         = code_ok;
   assign locked        = lock_now;

@@ -13,6 +13,7 @@ const int kAtan[14] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5,
 const int kLogCorr[16] = {3, 9, 14, 17, 20, 21, 22, 22, 21, 20, 18, 16, 13, 10, 6, 2};
 
 enum { kRptLock = 1, kRptLoss = 2, kRptSync = 3, kRptSide = 4, kRptCn0 = 5 };
+const int64_t kCn0Fll = 10240;
 
 int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi ? hi : x); }
 int64_t sat40(int64_t x) { return clamp(x, -(int64_t(1) << 39), (int64_t(1) << 39) - 1); }
@@ -282,7 +283,7 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
     bool plock = (c.i_sum > 0 && int64_t(log2q(c.a_sum)) - int64_t(log2q(uint64_t(c.i_sum))) <= int64_t(pth)) ||
                  pth == 0xFFFF;
     bool freq = (c.fe_sum >> wl) <= fth;
-    bool flock = plock || freq || !c.missed;
+    bool flock = plock || freq || (!c.missed && cn0 < kCn0Fll);
     c.missed = !plock && !freq;
     bool clock = (c.ce_sum >> wl) <= cth;
     bool now = plock && clock && !peak;
