@@ -14,11 +14,10 @@ constexpr uint32_t kCodeLen = 1023;
 constexpr double kSampleRate = 120e6;
 constexpr double kSamplesPerEpoch = 4400.0;
 
-// Reset loop settings with a window of four updates, so lock can be declared within a short run,
-// and the FLL gain of the former reset.
+// Reset loop settings with a window of four updates, so lock can be declared within a short run.
 void loop_settings(lao::ChannelSettings& s) {
   s.loop[0] = (2999u << 16) | 2005u;
-  s.loop[1] = (8192u << 16) | 8896u;
+  s.loop[1] = (2048u << 16) | 8896u;
   s.loop[2] = 1298u;
   s.loop[3] = (80u << 24) | (2u << 16) | 36003u;
   s.loop[4] = (2048u << 16) | 440u;
