@@ -571,7 +571,9 @@ A few further rules complete the command behaviour.
 * ``ST_FLAGS`` stores and reads back all 32 bits, so that a reserved bit can be seen by the check.
 * ``REC_EN`` acts at once and is not a shadow register.
 * A track command fails on the pull-in limit when dump ``PULL_IN`` + 1 of its generation arrives
-  without a lock report.
+  without a lock report. With the reset loop settings a joint pilot channel reports lock within
+  the bound that Loop processor arithmetic, section Lock detectors and C/N0, gives for 35 dB-Hz, so
+  a smaller ``PULL_IN`` can release a channel that tracks correctly.
 * A handoff start takes the shadow settings as they stand when the acquisition result arrives.
 * A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 
@@ -775,7 +777,8 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
        w3 I sum; w4 Q sum, each sign-extended from 40 bits
    * - event
      - w1 receiver time; w2 [7:0] event (1 lock, 2 loss of lock, 3 secondary sync, 4 side-peak
-       correction, 5 late update), [63:32] value
+       correction, 5 late update), [63:32] value (for lock and loss the window flags [0] phase,
+       [1] frequency, [2] code lock and [3] side-peak correction)
 
 A measurement record is sent for every running channel with measurement records enabled, on every
 measurement sample. Dump, symbol and event records are sent when enabled in ``REC_EN``.

@@ -28,6 +28,9 @@ Vector cordic(int64_t x, int64_t y);
 // Code error in 2^-16 chip from early and late magnitudes and the half spacing in 1/256 chip
 int64_t code_error(int64_t early, int64_t late, int half_spacing);
 
+// Window C/N0 estimate, 40 dB-Hz in 8.8, at which a first window without lock starts the FLL
+constexpr uint16_t CN0_FLL = 10240;
+
 extern const int CORDIC_ANGLE[14];
 extern const int LOG_CORRECTION[16];
 
@@ -55,9 +58,15 @@ struct LoopState {
   int64_t ext_sum[NUM_TAPS][2] = {};
   uint32_t win_cnt = 0, sp_cnt = 0;
   uint64_t a_sum = 0, d_sum = 0;
-  uint32_t pe_sum = 0, fe_sum = 0, ce_sum = 0;
+  int64_t i_sum = 0;
+  uint32_t fe_sum = 0, ce_sum = 0;
   int32_t sp_sum = 0;
   bool plock = false, flock = false, clock = false, locked = false;
+  bool side = false;
+  bool missed = false;                              // last window showed neither phase nor frequency lock
+  int32_t phase_margin = 0;                         // of the last window, for diagnostics
+  uint32_t code_mean = 0;
+  int32_t side_mean = 0;
   bool synced = false;
   bool hist[128] = {}, hist_valid[128] = {};
   bool sym_open[2] = {};

@@ -178,7 +178,7 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
   for (unsigned chan = 0; chan < errors.size(); ++chan) {
     lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, start + 7 * chan, kSampleRate, errors[chan], 0.0);
     loop_gains(s, epoch_seconds, 3);
-    s.loop[5] = 9830u | (spth << 16);
+    s.loop[5] = 22938u | (spth << 16);
     s.off_fb = 13;
     s.off_sb = off_sb;
     tests::load_codes(bench, chan, codes);

@@ -78,11 +78,11 @@ inline const std::vector<Register>& channel_registers() {
       {LAO_CH_SPACING, "SPACING", RW, 0x0040400D, 0xFFFFFF, true},
       {LAO_CH_INTEG, "INTEG", RW, 0x00010101, 0x3FFFF, true},
       {LAO_CH_LOOP(0), "LOOP0", RW, 0x0BB707D5, 0xFFFFFFFF, true},
-      {LAO_CH_LOOP(1), "LOOP1", RW, 0x200022C0, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(1), "LOOP1", RW, 0x080022C0, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(2), "LOOP2", RW, 0x00000512, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(3), "LOOP3", RW, 0x50058CA3, 0xFF0FFFFF, true},
-      {LAO_CH_LOOP(4), "LOOP4", RW, 0x08001555, 0xFFFFFFFF, true},
-      {LAO_CH_LOOP(5), "LOOP5", RW, 0x24002666, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(4), "LOOP4", RW, 0x080001B8, 0xFFFFFFFF, true},
+      {LAO_CH_LOOP(5), "LOOP5", RW, 0x2400599A, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(6), "LOOP6", RW, 0, 0xFFFFFFFF, true},
       {LAO_CH_LOOP(7), "LOOP7", RW, 0, 0xFFFFFFFF, true},
       {LAO_CH_REC_EN, "REC_EN", RW, 0, 0xF, true},
@@ -150,7 +150,7 @@ inline void drain_commands(tb::Bench& bench, uint8_t tag, uint64_t limit = 20000
 }
 
 // LOOP GAINS
-// Reset bandwidths (10 Hz third-order PLL, 5 Hz carrier-aided DLL, FLL removing 1/8 of the
+// Reset bandwidths (10 Hz third-order PLL, 5 Hz carrier-aided DLL, FLL removing 1/32 of the
 // frequency error) recomputed for an update of `seconds`, with a window of 2^window_log2 updates.
 inline void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_log2) {
   const double pll_bandwidth = 10.0;
@@ -165,11 +165,11 @@ inline void loop_gains(lao::ChannelSettings& s, double seconds, unsigned window_
   const double bt = dll_bandwidth * seconds;
   const uint32_t c1 = word(4.0 * bt / (1.0 + 2.0 * bt), 65536.0);
   s.loop[0] = k1 | (k2 << 16);
-  s.loop[1] = k3 | (8192u << 16);
+  s.loop[1] = k3 | (2048u << 16);
   s.loop[2] = c1;
   s.loop[3] = 36003u | (window_log2 << 16) | (80u << 24);
-  s.loop[4] = 5461u | (2048u << 16);
-  s.loop[5] = 9830u | (9216u << 16);
+  s.loop[4] = 440u | (2048u << 16);
+  s.loop[5] = 22938u | (9216u << 16);
   s.loop[6] = 0;
   s.loop[7] = 0;
 }

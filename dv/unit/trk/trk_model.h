@@ -73,9 +73,10 @@ class LoopModel {
     uint64_t ext_count;
     int64_t ext_i[9], ext_q[9];
     int win_cnt, sp_cnt;
-    uint64_t a_sum, d_sum, pe_sum, fe_sum, ce_sum;
+    uint64_t a_sum, d_sum, fe_sum, ce_sum;
+    int64_t i_sum;
     int64_t sp_sum;
-    bool plock, flock, clock, locked;
+    bool plock, flock, clock, locked, missed;
     bool synced;
     int hist[128], hist_valid[128];
     bool sym_open[2];
