@@ -742,6 +742,10 @@ LAO_TEST(review_mode_doppler, "top-review-mode-doppler") {
   const unsigned chan = 16;
   lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, 300, kSampleRate, 0.0, start_error);
   loop_gains(s, samples_per_epoch / kSampleRate, 2);
+
+  // The 2 kHz start error must be pulled in within the 24 updates before the mode change, which
+  // needs the FLL gain of 8192 this scenario was written for, four times the reset gain.
+  s.loop[1] = (s.loop[1] & 0xFFFFu) | (8192u << 16);
   tests::load_codes(bench, chan, codes);
   model.load_codes(static_cast<int>(chan), codes.primary, codes.secondary);
   tests::write_settings(bench, chan, s);
