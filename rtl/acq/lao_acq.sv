@@ -52,7 +52,7 @@ module lao_acq
   logic                             order_room;  // registered copy of order_ready
 
   assign accept        = ctl.req_valid && ctl.req_ready;
-  assign ctl.req_ready = rst_n && order_room;
+  assign ctl.req_ready = rst_n && rst_n_q && order_room;
   assign head_chan     = order_head[CHAN_W-1:0];
   assign head_seq      = order_head[ENTRY_W-1:CHAN_W];
   assign head_live     = live[head_chan] && (seqs[head_chan] == head_seq);
@@ -146,7 +146,7 @@ module lao_acq
   end
 
   // CANCEL
-  assign ctl.cancel_ready = rst_n && cancel_free;
+  assign ctl.cancel_ready = rst_n && rst_n_q && cancel_free;
   assign queued_match     = live[cancel_chan] && (tags[cancel_chan] == cancel_tag);
   assign running_match    = search_active && (run_chan == cancel_chan) && (run_tag == cancel_tag);
 

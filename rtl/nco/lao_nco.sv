@@ -98,7 +98,7 @@ module lao_nco
     else ready_q <= 1'b1;
   end
 
-  assign ctl.req_ready = ready_q && rst_n;
+  assign ctl.req_ready = ready_q && rst_n && rst_n_q;
   assign req_accept    = ctl.req_valid && ctl.req_ready;
   assign req_place     = place_of(ctl.req.chan);
   assign upd_place     = place_of(upd.upd.chan);

@@ -182,7 +182,7 @@ module lao_rep
     end
   end
 
-  assign acq_code.req_ready = acq_ready_q && rst_n;
+  assign acq_code.req_ready = acq_ready_q && rst_n && rst_n_q;
   assign claim = (2 ** CHAN_W)'(track_claim);
   assign acq_ram = acq_issue && !acq_head.sec && acq_valid_chan;
 
