@@ -67,19 +67,44 @@ A failed, undecided or timed-out task fails the target. Each task keeps its log 
        cycle where ``code_idle`` was high and ``code_busy`` was raised, and that lasts while
        ``code_busy`` stays high.
      - none (AXI4 inputs, grants, RAM data and ``code_idle`` are free)
+   * - ``nco_seq``
+     - ``lao_nco_seq``
+     - Every taken sample is served on slots 0, 1 and 2 in turn, exactly once, with no gap, and with
+       its own sample and time, so every channel is serviced once per sample.
+     - none
+   * - ``ctl_eval``
+     - ``lao_ctl_eval``, 2 channels
+     - No completion without a command, at most one command open per channel, an open command is
+       always held by its channel or by the evaluator, and no pop from an empty queue. Together
+       these give exactly one completion per accepted command. The cover task reaches rejected,
+       superseded and release completions.
+     - Queues and the range-check verdict are free.
+   * - ``trk_queue``
+     - ``lao_trk_queue``, depth 4
+     - A tracked dump written by the correlator side leaves the loop queue exactly once and in
+       arrival order, so no dump is lost or duplicated between the dump buffers and the loop
+       processor.
+     - The RAM is read as a plain array (``LAO_RAM_ARRAY``).
+   * - ``trk_bound``
+     - ``lao_trk_core``, 2 channels, bounded
+     - No loop update comes more than 400 cycles after its dump reached the queue head. The
+       results that steer the report count (side-peak fire, lock decision, sync found) are left
+       free, so the bound holds for any data. This is a bounded proof to depth 410, and its reach
+       task must find an update after a secondary search within 240 cycles.
+     - none
 
 A head read of ``lao_ctl_cmdq`` in the cycle that pushes into an empty queue returns the old RAM
 word, so the evaluator must read a queue only once its count is non-zero.
 
 The induction length k of each prove task is set in its ``.sby`` file (8 for ``corr_arb`` and
-``fifo_ram``, 10 for ``ctl_cmdq`` and ``fifo_flops``, 12 for ``nco_rsp``). The same length bounds
+``fifo_ram``, 10 for ``ctl_cmdq`` and ``fifo_flops``, 12 for ``nco_rsp`` and ``ctl_eval``). The same length bounds
 the base case, so a fault reachable within it fails with a counterexample trace instead of leaving
 the induction undecided. The ``rep_axi`` proof finds its own invariant with PDR.
 
 Some assertions in a harness read internal registers, or one memory word through ``lao_fv_peek``,
 which the harness binds into the storage. They are there so that induction closes, and they are
 proved like the rest. The ``nco_rsp`` helper states that the unit
-answers in the cycle after it takes a request, so a change of that latency needs a new helper even
+answers two cycles after it takes a request, so a change of that latency needs a new helper even
 where the 8-cycle bound still holds.
 
 The same properties run in simulation as concurrent SVA in the bound checkers, except for these,
