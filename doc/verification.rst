@@ -192,14 +192,22 @@ Acceptance
 The acceptance tests run the five customer use cases on the whole block through its ports. They use
 the harness of the top tests, and every dump, measurement record and symbol record that a scenario
 produces is compared with the bit-exact datapath and loop models, which see the same samples and
-commands. Acquisition results are judged against the true phase of the generated signal instead,
-because there is no bit-exact acquisition model yet. The tests live in ``dv/accept/`` and are
+commands. Every acquisition record and every handoff is compared with the bit-exact acquisition
+model (``dv/model/lao_acq_model.*``), written from the note Acquisition arithmetic, and the
+detections are also judged against the true phase and Doppler of the generated signal. The tests live in ``dv/accept/`` and are
 registered as ``test-accept-<name>``.
 
 Each test has two lengths. The registered test runs a shortened scenario with the same conditions
-and checks. ``make accept-full`` runs every test at release length (``ACCEPT_LENGTH=full`` does the
-same for a single test target). The release length takes hours, so it is not part of
-``make test``, and its output goes to ``build/accept-full/<test>/``.
+and checks. ``make accept-full`` runs every test at release length, with ``ACCEPT_JOBS`` processes
+side by side (``ACCEPT_LENGTH=full`` does the same for a single test target). Joint tracking runs
+as ``accept-jitter-full``, one process for each seed and C/N0, and aided acquisition as
+``accept-acq-full``, one process for each batch of trials, and each combines its parts. Its output
+goes to ``build/accept-full/<test>/``.
+
+The release lengths were not completed in this release. One seed of joint tracking is about 121 M
+cycles (about 2.5 CPU-hours), so the 16 processes need about 10 hours on a free machine. One
+acquisition trial is about 42.5 M cycles (about 50 CPU-minutes), so the 100 trials need about 28
+hours with three jobs. Both targets were started and stopped before any process ended.
 
 .. list-table::
    :header-rows: 1
