@@ -71,16 +71,20 @@ endef
 $(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
 
 # RELEASE LENGTH
-# Every acceptance scenario at full length on the RTL. Not part of TESTS. Every test runs even
-# when an earlier one fails, and the target fails if any did.
+# Every acceptance scenario at full length on the RTL. Not part of TESTS. The single-process
+# scenarios run ACCEPT_JOBS at a time, then joint tracking and aided acquisition run their own
+# processes side by side. Every part runs even when an earlier one fails, and the target fails if
+# any did.
 .PHONY: accept-full
 accept-full: $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
-	@failed=""; \
-	for t in $(filter-out accept-acq,$(ACCEPT_TESTS)); do \
-	  $(MAKE) --no-print-directory ACCEPT_LENGTH=full test-$$t || failed="$$failed $$t"; \
-	done; \
+	@mkdir -p $(BUILD)/accept-full
+	@printf '%s\n' $(filter-out accept-acq accept-jitter,$(ACCEPT_TESTS)) | xargs -P $(ACCEPT_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory ACCEPT_LENGTH=full test-{} > $(BUILD)/accept-full/{}.log 2>&1 \
+	   && echo "PASS {}" || echo "FAIL {}"' | tee $(BUILD)/accept-full/summary.txt
+	@failed=$$(sed -n 's/^FAIL //p' $(BUILD)/accept-full/summary.txt | tr '\n' ' '); \
+	$(MAKE) --no-print-directory accept-jitter-full || failed="$$failed accept-jitter"; \
 	$(MAKE) --no-print-directory accept-acq-full || failed="$$failed accept-acq"; \
-	[ -z "$$failed" ] || { echo "accept-full failed:$$failed"; exit 1; }
+	[ -z "$$(echo $$failed)" ] || { echo "accept-full failed: $$failed"; exit 1; }
 
 # AIDED ACQUISITION AT RELEASE LENGTH
 # 50 trials with the signal and 50 without, in batches of ACQ_FULL_BATCH trial pairs, one process
