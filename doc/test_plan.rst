@@ -42,7 +42,8 @@ while any of them is not hit. The command x state x parameter-class cross is the
    * - cover point
      - event
    * - CP_SLEW_BACKWARD
-     - a running channel's chip index steps back by one (a backward slew)
+     - a running channel's chip index steps one below the normal advance (a backward slew of one
+       chip, which lands on a dump boundary where the advance is one, so the index holds)
    * - CP_SLEW_FORWARD
      - a running channel's chip index steps forward by two (a forward slew on an advance)
    * - CP_EPOCH_BOUNDARY
@@ -72,7 +73,8 @@ while any of them is not hit. The command x state x parameter-class cross is the
    * - CP_ACQ_CANCEL
      - an acquisition cancelled
    * - CP_HANDOFF_RELEASE
-     - a release of the channel after its acquisition handoff and before the handoff start commits
+     - a release written to the channel while its handoff start is armed, which ends the start with a
+       cancel request to the NCO before it commits
    * - CP_STREAM_HELD
      - the record stream held off for 256 cycles with a record waiting
 
