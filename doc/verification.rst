@@ -399,6 +399,11 @@ the tests, and the RTL was not changed.
   subcarrier with every code period, as the tracking replica does, so with an odd length the sideband
   steps half a cycle at every epoch and the coherent sum cancels. Acquisition arithmetic now states
   that software searches only codes of even length, and the test uses 1022 chips.
+* With one code period in the coherent sum, the racing search of ``test-accept-load`` stood only
+  two to four times above its second peak at 62 dB-Hz, so whether it passed the ratio of 3 depended
+  on where the capture fell in the code, and a change of engine latency made it fail. The
+  bit-exact model agreed with the engine on every result. The search now sums four periods, which
+  gives a ratio of 9 or more at every capture position tried.
 
 Mutants
 -------

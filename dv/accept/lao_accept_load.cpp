@@ -117,7 +117,8 @@ class LoadScenario {
   void retune(unsigned chan, double rate_scale, int32_t freq_step, int32_t slew, bool at_boundary);
   void mode_change(unsigned chan, unsigned opcode);
   void release(unsigned chan);
-  void acquire(unsigned chan, bool present, unsigned bins, unsigned steps, const Expect& expect);
+  void acquire(unsigned chan, bool present, unsigned bins, unsigned steps, unsigned periods,
+               const Expect& expect);
 
   // SETUP AND CHECKS
   void plan(unsigned chan, unsigned variant);
@@ -354,8 +355,9 @@ void LoadScenario::release(unsigned chan) {
 
 // An aided search of the signal's E5a pilot, or of a code that is not in the signal. The first
 // capture starts about 60 samples after the aiding is computed, and the aided phase sits in the
-// middle of the 256-delay window.
-void LoadScenario::acquire(unsigned chan, bool present, unsigned bins, unsigned steps, const Expect& expect) {
+// middle of the 256-delay window. The coherent sum spans the given number of code periods.
+void LoadScenario::acquire(unsigned chan, bool present, unsigned bins, unsigned steps, unsigned periods,
+                           const Expect& expect) {
   const unsigned state = state_of(chan);
   const uint32_t base = LAO_CH_BASE(chan);
   // a channel that is already searching keeps its code, which cannot be written outside IDLE
@@ -378,8 +380,9 @@ void LoadScenario::acquire(unsigned chan, bool present, unsigned bins, unsigned 
                   LAO_SEC_LEN(kSignalSecLen[0], kSignalSecLen[1], kSignalSecLen[2], kSignalSecLen[3]));
   bench_.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(truth.carr_freq));
   bench_.write_ok(base + LAO_CH_ST_CODE_RATE, truth.code_rate);
-  // one block, T = 1, two halfband stages for 120 Msps, handoff to joint tracking
-  bench_.write_ok(base + LAO_CH_ST_ACQ_SEARCH, ((bins - 1) << 8) | ((steps - 1) << 20) | (2u << 24));
+  // one block, two halfband stages for 120 Msps, handoff to joint tracking
+  bench_.write_ok(base + LAO_CH_ST_ACQ_SEARCH,
+                  ((bins - 1) << 8) | ((periods - 1) << 16) | ((steps - 1) << 20) | (2u << 24));
   bench_.write_ok(base + LAO_CH_ST_ACQ_START, static_cast<uint32_t>(first));
   bench_.write_ok(base + LAO_CH_ST_ACQ_BIN,
                   static_cast<uint32_t>(std::lround(500.0 / kSampleRate * accept::kTwo32)));
@@ -601,9 +604,12 @@ void LoadScenario::run() {
   advance(1000);
 
   // Handoff against a release: the release goes out as soon as the detection is seen.
+  // The search sums four code periods coherently. With one period of the 1022-chip code the
+  // peak stands only two to four times above the second peak at 62 dB-Hz, so whether it passes
+  // the ratio of 3 depends on where the capture falls in the code.
   acq_record_seen_ = false;
-  acquire(racer, true, 1, 1, Expect::accepted());
-  for (unsigned k = 0; k < 3000 && !acq_record_seen_; ++k) advance(10);
+  acquire(racer, true, 1, 1, 4, Expect::accepted());
+  for (unsigned k = 0; k < 8000 && !acq_record_seen_; ++k) advance(10);
   bench.check(acq_record_seen_, "no acquisition record for the racing search");
   bench.check(acq_detected_, "the racing search did not detect a 62 dB-Hz signal");
   const unsigned racer_state = state_of(racer);
@@ -615,7 +621,7 @@ void LoadScenario::run() {
   const size_t racer_dumps = bench.records.dumps[racer].size();
 
   acq_record_seen_ = false;
-  acquire(absent, false, 2, 1, Expect::failed(LAO_RSN_NO_DETECTION));
+  acquire(absent, false, 2, 1, 1, Expect::failed(LAO_RSN_NO_DETECTION));
   for (unsigned k = 0; k < 4000 && !acq_record_seen_; ++k) advance(10);
   bench.check(acq_record_seen_ && !acq_detected_, "the search without signal did not end undetected");
 
@@ -638,14 +644,14 @@ void LoadScenario::run() {
       if (!cell_exists(opcode, cls)) continue;
       int reason = 0;
       if (!rejection(opcode, cls, LAO_IDLE, bench.build.acq, reason)) continue;
-      acquire(spare_acq, false, 32, 8, Expect::superseded());
+      acquire(spare_acq, false, 32, 8, 1, Expect::superseded());
       wait_state(spare_acq, LAO_ACQUIRING, 3000, "the search");
       probe(spare_acq, opcode, cls);
     }
   }
-  acquire(spare_acq, false, 32, 8, Expect::superseded());
+  acquire(spare_acq, false, 32, 8, 1, Expect::superseded());
   wait_state(spare_acq, LAO_ACQUIRING, 3000, "the search");
-  acquire(spare_acq, false, 32, 8, Expect::superseded());
+  acquire(spare_acq, false, 32, 8, 1, Expect::superseded());
   advance(300);
   const unsigned spare_state = state_of(spare_acq);
   bench.command(spare_acq, LAO_OP_RELEASE, tag_++, Expect::done());
@@ -660,7 +666,7 @@ void LoadScenario::run() {
                     channels_[spare_idle].codes.secondary);
   start(spare_idle, LAO_OP_TRACK_E5B, 2000);
   for (unsigned opcode : {LAO_OP_TRACK_JOINT, LAO_OP_TRACK_E5A, LAO_OP_TRACK_E5B}) {
-    acquire(spare_acq, false, 32, 8, Expect::superseded());
+    acquire(spare_acq, false, 32, 8, 1, Expect::superseded());
     wait_state(spare_acq, LAO_ACQUIRING, 3000, "the search");
     plan_on_absent_code(spare_acq, opcode);
     model_.load_codes(static_cast<int>(spare_acq), channels_[spare_acq].codes.primary,
