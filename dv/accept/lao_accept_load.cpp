@@ -355,7 +355,7 @@ void LoadScenario::release(unsigned chan) {
 
 // An aided search of the signal's E5a pilot, or of a code that is not in the signal. The first
 // capture starts about 60 samples after the aiding is computed, and the aided phase sits in the
-// middle of the 256-delay window. The coherent sum spans `periods` code periods.
+// middle of the 256-delay window. The coherent sum spans the given number of code periods.
 void LoadScenario::acquire(unsigned chan, bool present, unsigned bins, unsigned steps, unsigned periods,
                            const Expect& expect) {
   const unsigned state = state_of(chan);
