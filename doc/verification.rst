@@ -361,7 +361,10 @@ detections.
 Results
 ~~~~~~~
 
-All results are for seed 1. The first table is the shortened length (``make test-accept-<name>``).
+All results are for seed 1. The figures in both tables were measured on the RTL before the
+registered reset, the pipelining, the RAM macros and the new lock detector. Since then the shortened
+tests have been rerun in ``make test`` (the README gives their state), and no release length has
+been repeated. The first table is the shortened length (``make test-accept-<name>``).
 
 .. list-table::
    :header-rows: 1
@@ -551,41 +554,42 @@ The targets of the table are of three kinds:
 
 * ``test-<unit>-mut`` runs the unit test on one simulator seed from a random start state, without
   the Verilator coverage build.
-* ``test-ctl-extra-mut`` and ``test-acq-extra-mut`` run one seed of the directed tests below. Their
-  full forms, ``test-ctl-extra`` and ``test-acq-extra``, are registered tests with two simulator
-  seeds and a Verilator run.
+* ``test-ctl-<scenario>-mut`` and ``test-acq-<scenario>-mut`` run one seed of a directed scenario
+  of the unit testbench, chosen by ``+scenario``. Their full forms (``test-ctl-time-capture``,
+  ``test-ctl-event-drops``, ``test-ctl-cancel-commit``, ``test-acq-wrap`` and
+  ``test-acq-tracker``) are registered tests with two simulator seeds and a Verilator run.
 * ``eqy-<id>`` proves one module of the copy equal to the same module of ``rtl/`` with eqy, which
   pairs registers by name. It refuses to run on a tree that holds no mutation. slang reports a
   constant index past the end of an array as an error, so the proof reads the sources with
   ``-Wno-index-oob``.
 
-Directed tests
-~~~~~~~~~~~~~~
+Directed scenarios
+~~~~~~~~~~~~~~~~~~
 
-Both testbenches reuse the harness of the unit test (bus drivers, behavioural neighbours and the
+The scenarios reuse the harness of their unit test (bus drivers, behavioural neighbours and the
 reference model) and add their own sequence.
 
-``dv/unit/ctl/tb_ctl_extra.sv`` runs three checks. The receiver time starts 512 samples before a
-carry into its upper word.
+``tb_ctl.sv`` has three. The receiver time starts 512 samples before a carry into its upper word.
 
-* Time capture. ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the ``TIME_LO``
-  read, also across the carry into the upper word, and ``TIME_HI`` must not move between ``TIME_LO``
-  reads.
-* Event drops. A channel is brought to TRACKING and sent a lock, six secondary syncs and a loss of
-  lock. Every event must appear once, either as an event record on the stream or in ``DROP_EVENT``.
-* Cancel meets commit. The behavioural NCO answers a cancel of an armed item as committed in the
-  cycle of the commit notice. A retune caught this way must complete as done and a start as
-  superseded.
+* ``time-capture``: ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the
+  ``TIME_LO`` read, also across the carry into the upper word, and ``TIME_HI`` must not move between
+  ``TIME_LO`` reads.
+* ``event-drops``: a channel is brought to TRACKING and sent a lock, six secondary syncs and a loss
+  of lock. Every event must appear once, either as an event record on the stream or in
+  ``DROP_EVENT``.
+* ``cancel-commit``: the behavioural NCO answers a cancel of an armed item as committed in the cycle
+  of the commit notice. A retune caught this way must complete as done and a start as superseded.
 
-``dv/unit/acq/tb_acq_extra.sv`` makes a bin correction wrap backwards across the start of the code,
-where the secondary index must step down. The request runs at exactly 4 samples per chip, so every
-phase falls on a quarter chip. A probe search measures the span from capture 0 to capture 1. The
-second search trims that span to a whole number of chips with idle slot cycles after capture 0 and
-picks the start chip that puts capture 1 on chip 0, fraction 0. The two bins below the aided rate
-then start their passes at chip L - 1. The secondary code has one set chip in four, so a step in the
-wrong direction always changes the relative sign of neighbouring code periods. The test fails when
-the span or the phase at capture 1 is not the one planned, and the result must match the model bit
-for bit.
+``tb_acq.sv`` has two besides the search of ``test-acq``.
+
+* ``wrap``: a bin correction wraps backwards across the start of the code, where the secondary index
+  must step down. The request runs at exactly 4 samples per chip, a probe search measures the span
+  from capture 0 to capture 1, and a second search puts capture 1 on chip 0, fraction 0, so that the
+  two bins below the aided rate start their passes at chip L - 1. The result must match the model
+  bit for bit.
+* ``tracker``: the peak tracker alone is driven with short runs of cells, which reaches the case
+  where no kept cell lies outside the peak zone. A full search never leaves the tracker in that state
+  at decision time.
 
 Survivors
 ~~~~~~~~~
@@ -595,32 +599,19 @@ read together with a valid bit that resets to 0, so the mark never reaches a por
 next-state functions of paired registers, and these differ under reset, so it can not prove a change
 of a reset value. No eqy run was made for these rows.
 
-Three rows survive without a test, a proof or a waiver, so ``make mutants`` fails on them. Two of
-them are equivalent from reset:
+``trk-001`` survives without a test, a proof or a waiver, and is listed in ``dv/known_issues.txt``.
+It truncates a CORDIC magnitude by one bit, and the magnitude of a 40-bit tap sum stays below 2^41,
+so the top bit is never set. The argument rests on the values a register can reach from reset, which
+eqy does not track, so the row needs a sequential equivalence check from reset.
 
-* ``trk-001`` truncates a CORDIC magnitude to 43 bits. The magnitude of a 40-bit tap sum stays below
-  2^41, so the top bit is never set.
-* ``acq-001`` sets the second peak to all ones where no kept cell lies outside the peak's zone. A
-  search updates at least 256 cells and the zone holds at most 15, so the 16 kept cells always
-  contain one outside it when the decision is taken.
-
-Both arguments rest on the values a register can reach from reset, which eqy does not track, so
-neither row can be settled by eqy or by a test at the unit's ports. They need a sequential
-equivalence check from reset. No eqy run was made for them either.
-
-``rep-002`` adds one pass to a loop that then writes past the end of the window arrays, which has no
-effect, and eqy proves ``lao_rep_engine`` register by register in about two minutes. ``ctl-001``
-makes the same kind of change in ``lao_ctl_eval`` (one generate pass past the end of ``cmd_ready``
-and ``fail_ready``), but its proof has not finished. Split into its 6,219 partitions, eqy proved
-3,022 with no difference in 20 minutes before it was stopped, and some single partitions took more
-than five minutes under SAT. Merged into one partition, the model needed about 10 GB and abc pdr had
-not finished after five minutes. The row therefore keeps its unit test as target and is open.
+``rep-002`` and ``ctl-001`` each add one pass to a loop that then writes past the end of an array,
+which has no effect, and eqy proves ``lao_rep_engine`` and ``lao_ctl_pick`` equal to the original.
 
 Results
 ~~~~~~~
 
-The last run of every row gave 24 kills, 1 equivalence proof, 2 waived survivors and 3 open
-survivors.
+The last ``make mutants`` run gave 25 kills, 2 equivalence proofs, 2 waived survivors and 1 open
+survivor (``trk-001``).
 
 .. list-table:: Outcome of every row
    :header-rows: 1
@@ -632,19 +623,19 @@ survivors.
      - outcome
    * - ``intake-001``
      - control
-     - ``intake/lao_intake.sv:61``
+     - ``intake/lao_intake.sv:72``
      - ``test-intake``
      - killed
    * - ``intake-002``
      - control
-     - ``intake/lao_intake.sv:127``
+     - ``intake/lao_intake.sv:138``
      - ``test-intake``
-     - survived, waived
+     - survived (waived)
    * - ``intake-003``
      - control
-     - ``intake/lao_intake.sv:64``
+     - ``intake/lao_intake.sv:75``
      - ``test-intake``
-     - survived, waived
+     - survived (waived)
    * - ``nco-001``
      - control
      - ``nco/lao_nco.sv:32``
@@ -652,27 +643,27 @@ survivors.
      - killed
    * - ``nco-002``
      - datapath
-     - ``nco/lao_nco_lane.sv:272``
+     - ``nco/lao_nco_lane.sv:202``
      - ``test-nco-mut``
      - killed
    * - ``nco-003``
      - datapath
-     - ``nco/lao_nco_lane.sv:301``
+     - ``nco/lao_nco_lane.sv:241``
      - ``test-nco-mut``
      - killed
    * - ``rep-001``
      - datapath
-     - ``rep/lao_rep_engine.sv:256``
+     - ``rep/lao_rep_engine.sv:337``
      - ``test-rep-mut``
      - killed
    * - ``rep-002``
      - datapath
-     - ``rep/lao_rep_engine.sv:447``
+     - ``rep/lao_rep_engine.sv:544``
      - ``eqy-rep-002``
-     - equivalent
+     - proved equivalent
    * - ``rep-003``
      - control
-     - ``rep/lao_rep_engine.sv:366``
+     - ``rep/lao_rep_engine.sv:446``
      - ``test-rep-mut``
      - killed
    * - ``corr-001``
@@ -682,7 +673,7 @@ survivors.
      - killed
    * - ``trk-001``
      - datapath
-     - ``trk/lao_trk_core.sv:471``
+     - ``trk/lao_trk_disc.sv:52``
      - ``test-trk-mut``
      - survived
    * - ``trk-002``
@@ -692,91 +683,91 @@ survivors.
      - killed
    * - ``trk-003``
      - control
-     - ``trk/lao_trk_core.sv:347``
+     - ``trk/lao_trk_core.sv:384``
      - ``test-trk-mut``
      - killed
    * - ``trk-004``
      - datapath
-     - ``trk/lao_trk_core.sv:507``
+     - ``trk/lao_trk_filt.sv:105``
      - ``test-trk-mut``
      - killed
    * - ``trk-005``
      - control
-     - ``trk/lao_trk_core.sv:734``
+     - ``trk/lao_trk_core.sv:637``
      - ``test-trk-mut``
      - killed
    * - ``trk-006``
      - control
-     - ``trk/lao_trk_core.sv:580``
+     - ``trk/lao_trk_core.sv:545``
      - ``test-trk-mut``
      - killed
    * - ``acq-001``
      - datapath
      - ``acq/lao_acq_top16.sv:94``
-     - ``test-acq-mut``
-     - survived
+     - ``test-acq-tracker-mut``
+     - killed
    * - ``acq-002``
      - datapath
-     - ``acq/lao_acq_search.sv:510``
+     - ``acq/lao_acq_search.sv:430``
      - ``test-acq-mut``
      - killed
    * - ``acq-003``
      - datapath
-     - ``acq/lao_acq_search.sv:90``
+     - ``acq/lao_acq_search.sv:91``
      - ``test-acq-mut``
      - killed
    * - ``acq-004``
      - control
-     - ``acq/lao_acq_search.sv:697``
-     - ``test-acq-extra-mut``
+     - ``acq/lao_acq_search.sv:623``
+     - ``test-acq-wrap-mut``
      - killed
    * - ``acq-005``
      - control
-     - ``acq/lao_acq.sv:96``
+     - ``acq/lao_acq.sv:120``
      - ``test-acq-mut``
      - killed
    * - ``acq-006``
      - control
-     - ``acq/lao_acq_search.sv:703``
+     - ``acq/lao_acq_search.sv:629``
      - ``test-acq-mut``
      - killed
    * - ``ctl-001``
      - control
-     - ``ctl/lao_ctl_eval.sv:188``
-     - ``test-ctl-mut``
-     - survived
+     - ``ctl/lao_ctl_pick.sv:37``
+     - ``eqy-ctl-001``
+     - proved equivalent
    * - ``ctl-002``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:376``
-     - ``test-ctl-extra-mut``
+     - ``ctl/lao_ctl_regs.sv:418``
+     - ``test-ctl-time-capture-mut``
      - killed
    * - ``ctl-003``
      - control
-     - ``ctl/lao_ctl_rec.sv:425``
-     - ``test-ctl-extra-mut``
+     - ``ctl/lao_ctl_rec.sv:438``
+     - ``test-ctl-event-drops-mut``
      - killed
    * - ``ctl-004``
      - control
-     - ``ctl/lao_ctl_eval.sv:403``
+     - ``ctl/lao_ctl_eval.sv:275``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-005``
      - control
-     - ``ctl/lao_ctl_eval.sv:680``
-     - ``test-ctl-extra-mut``
+     - ``ctl/lao_ctl_chan.sv:190``
+     - ``test-ctl-cancel-commit-mut``
      - killed
    * - ``ctl-006``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:295``
+     - ``ctl/lao_ctl_regs.sv:332``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-007``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:264``
+     - ``ctl/lao_ctl_regs.sv:301``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-008``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:453``
+     - ``ctl/lao_ctl_regs.sv:495``
      - ``test-ctl-mut``
      - killed
