@@ -87,7 +87,7 @@ module tb;
       add_reg(b + R_SPACING, ACC_RW, 32'h0040_400D, 32'hFF_FFFF);
       add_reg(b + R_INTEG, ACC_RW, 32'h0001_0101, 32'h3_FFFF);
       add_reg(b + R_LOOP0, ACC_RW, (2999 << 16) | 2005, '1);
-      add_reg(b + R_LOOP0 + 4, ACC_RW, (8192 << 16) | 8896, '1);
+      add_reg(b + R_LOOP0 + 4, ACC_RW, (2048 << 16) | 8896, '1);
       add_reg(b + R_LOOP0 + 8, ACC_RW, 1298, '1);
       add_reg(b + R_LOOP0 + 12, ACC_RW, (80 << 24) | (5 << 16) | 36003, 32'hFF0F_FFFF);
       add_reg(b + R_LOOP0 + 16, ACC_RW, (2048 << 16) | 440, '1);
