@@ -288,16 +288,24 @@ def main():
     if args.label:
         problems = ["%s: %s" % (args.label, problem) for problem in problems]
     problems_all = list(problems)
-    for problem in [p for p in problems if p in known]:
-        print("known issue, %s: %s" % (problem, known[problem]))
-    problems = [p for p in problems if p not in known]
+
+    # A coverage shortfall may be listed without its figure, which moves with every RTL change.
+    def known_key(problem):
+        if problem in known:
+            return problem
+        bare = re.sub(r" coverage [0-9.]+ % is below", " coverage is below", problem)
+        return bare if bare in known else None
+
+    for problem in [p for p in problems if known_key(p)]:
+        print("known issue, %s: %s" % (problem, known[known_key(problem)]))
+    problems = [p for p in problems if not known_key(p)]
 
     if problems:
         print("\ncoverage target not met:")
         for problem in problems:
             print("  " + problem)
         return 1
-    known_hits = [p for p in problems_all if p in known]
+    known_hits = [p for p in problems_all if known_key(p)]
     print("\ncoverage target met" + (" apart from the known issues above" if known_hits else ""))
     return 0
 
