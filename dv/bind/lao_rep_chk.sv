@@ -107,8 +107,10 @@ module lao_rep_chk
   endfunction
 
   // HANDSHAKES
+  // A master drops its valids when the reset port falls, so a transfer waiting at that edge is
+  // abandoned rather than held.
   property hold(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+    @(posedge clk) disable iff (!rst_n || !rst_n_port) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty

@@ -108,7 +108,7 @@ coverage-$(1):
 	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD)-$(1) --target $(COV_TARGET) \
 	  --exclusions $(COV_EXCLUSIONS) --known $$(KNOWN_ISSUES) --label $(1) \
 	  $(foreach t,$(call cov_build_tests,$(1)),--scope $(call cov_build_data,$(1),$(t))) \
-	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$(call cov_unit_pass,$(t))') \
+	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$$(call cov_unit_pass,$(t))') \
 	  $(foreach t,$(call cov_build_tests,$(1)),--run $(1):$(t) $(call cov_build_data,$(1),$(t)) $(call cov_build_log,$(1),$(t)) '^PASS $(t) ') \
 	  2>&1 | tee $(COV_BUILD)-$(1)/report.txt
 endef

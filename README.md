@@ -110,8 +110,8 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | @@TESTS@@ | `make test` |
-| formal | @@FORMAL@@ | `make formal` |
+| tests | 54 registered tests, 53 pass and `top-review-rates-20` fails as a known issue: unit tests of every unit, top-level functional, reset and design review tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
+| formal | 10 proofs: 9 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, NCO answer bound, slot sequence once per sample, code ownership, loop queue exactly once in order), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | @@COVERAGE@@ | `make coverage` |
 | mutants | 30 rows (deliberate test bugs on copies): 25 killed, 2 proved equivalent, 2 waived, 1 surviving (`trk-001`, see Known issues) | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact (shortened length) | `make test-top-dumps`, `make test-accept-load` |
