@@ -112,7 +112,7 @@ otherwise.
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
 | tests | 54 registered tests, 53 pass and `top-review-rates-20` fails as a known issue: unit tests of every unit, top-level functional, reset and design review tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
 | formal | 10 proofs: 9 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, NCO answer bound, slot sequence once per sample, code ownership, loop queue exactly once in order), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
-| coverage | @@COVERAGE@@ | `make coverage` |
+| coverage | default build: lines 92.8 % (832 of 897), branches 97.1 % (1210 of 1246); no_acq 91.0 % and 97.6 %; no_data 92.6 % and 97.0 %; no_vevl 92.6 % and 97.1 %; one_engine 92.3 % and 96.9 %; 68 of 68 command cross bins; 17 of 19 test plan cover points (CP_LOSS and CP_CANCEL_COMMITTED missed, see Known issues) | `make coverage` |
 | mutants | 30 rows (deliberate test bugs on copies): 25 killed, 2 proved equivalent, 2 waived, 1 surviving (`trk-001`, see Known issues) | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact (shortened length) | `make test-top-dumps`, `make test-accept-load` |
 | lock at 35 dB-Hz, models | 8 of 8 seeds lock at dump 32 (at dump 64 with the carrier phase 0.4 cycle off), no loss; noise alone 0 of 8; no false lock window on a side peak | `make model-lock` |
@@ -177,4 +177,8 @@ Because of the open items marked as possible corruption or hang, this is not dec
 - The acquisition model takes the capture start time from the design through a bound hook, and the
   carrier phase of the handoff start is not compared. The measurement-record check of C/N0, state and
   mode runs in the review tests only, not in the acceptance tests.
-@@COVISSUES@@
+- Two cover points of the test plan are no longer hit at the top level: CP_LOSS (no coverage scenario
+  loses lock with the new lock detector) and CP_CANCEL_COMMITTED (the race of a cancel with a commit
+  moved with the pipeline timing). Both are listed in `dv/known_issues.txt`. The per-build coverage
+  figures were measured after a run of the whole test set in which the control and acquisition unit
+  tests were repeated alone (a stale register table, and a clash of two runs in one build folder).
