@@ -166,25 +166,36 @@ The cover points of the test plan are the ``CP_`` names in the note Test plan. E
 build, and must be hit at least once. A miss listed in ``dv/known_issues.txt`` is printed with its
 reason and does not fail the target.
 
-The figures below were measured by ``make coverage`` in CI order, on data from every unit test and
-from the top tests and review tests that have cover builds.
+The figures below were measured by ``make coverage`` on data from every unit test, from the top
+tests and review tests that have cover builds, and, for each other shipped build, from its own runs
+of ``top-reset``, ``top-commands``, ``top-dumps`` and ``top-track`` (``top-reset`` alone on
+``one_engine``, whose three channels the other tests overrun). A build's figures count only the RTL
+points present in its own data.
 
 .. list-table::
    :header-rows: 1
 
-   * - measure
-     - figure
-   * - lines of the RTL
-     - 91.9 % (712 of 775)
-   * - branches of the RTL
-     - 96.8 % (1073 of 1108)
-   * - command cross
-     - 68 of 68 bins
-   * - test plan cover points
-     - 17 of 19; CP_HANDOFF_RELEASE and CP_SLEW_BACKWARD are not hit (known issues)
+   * - build
+     - lines
+     - branches
+   * - ``default``
+     - 92.8 % (832 of 897)
+     - 97.1 % (1210 of 1246)
+   * - ``no_acq``
+     - 91.0 % (651 of 715)
+     - 97.6 % (917 of 940)
+   * - ``no_data``
+     - 92.6 % (825 of 891)
+     - 97.0 % (1185 of 1222)
+   * - ``no_vevl``
+     - 92.6 % (825 of 891)
+     - 97.1 % (1187 of 1222)
+   * - ``one_engine``
+     - 92.3 % (824 of 893)
+     - 96.9 % (1188 of 1226)
 
-The lowest units are ctl (77.6 % of lines) and corr (84.2 %), most of whose misses are the function
-arms described above.
+The command cross has 68 of 68 bins hit. 17 of the 19 cover points of the test plan are hit.
+CP_LOSS and CP_CANCEL_COMMITTED are not, and both are known issues.
 
 Acceptance
 ----------
