@@ -130,14 +130,24 @@ captured or read.
      - reserved encodings
    * - A >= R
      - a bin would run the code backwards
-   * - ``(R + A) * 2^D >= 2^31``
-     - fewer than two decimated samples per chip
+   * - ``(R + A) * 2^D >= 2^32``
+     - a bin would step the code by a chip or more per decimated sample
    * - ``T * L * 2^32 > 163839 * R * 2^D``
      - the coherent sum does not fit the snapshot
    * - ``J * 256 * (R + A) * 2^D > L * 2^32``
      - the delay window is longer than the code
    * - ``A >= 32 * L``
      - the bin correction of the handoff could reach L
+
+The two rate checks bound the code rate of every bin to ``0 < R - A <= R_b <= R + A`` and
+``Rd_b < 2^32``. The decimated rate therefore fits the 32-bit rate word of the replay code NCO, whose
+fraction carries at most once per replay step, so the replica moves by at most one chip per
+decimated sample. Because ``A < R`` and ``R + A < 2^32``, A is below 2^31, which keeps ``dR_b``
+within 32 bits signed, and ``R_b`` never wraps. Above R = 2^33 / 3 the sideband offset M exceeds
+2^32, which is harmless because it enters only the mixer word, modulo 2^32.
+
+Nothing in the engine needs two decimated samples per chip. At 20 Msps without a stage a decimated
+sample spans 0.51 chip, so the delays of the grid lie just over half a chip apart.
 
 The last three checks keep every phase correction below L, so that one conditional wrap per
 correction is enough (see Handoff). Every check is a multiply or a shift and a compare.
@@ -313,9 +323,11 @@ with the same conditional wrap at L after each correction, the secondary index b
 result carries ``carr_freq = (F + d_b) mod 2^32`` and ``code_rate = R_b``.
 
 The corrections stay below L because of the range checks. The bin term needs ``time_at - t0`` below
-2^27: samples are at least three cycles apart and the longest search (eight steps of 256 passes of
-at most 164,400 cycles each, 3.37 x 10^8 cycles, plus eight captures of at most 1.6 x 10^7 cycles
-in all) lasts fewer than 3.6 x 10^8 cycles, which is at most 1.2 x 10^8 samples.
+2^27 samples, which holds at every sample rate. The passes of the longest search (eight steps of
+256 passes of at most 164,400 cycles each) take 3.37 x 10^8 cycles, which is at most 1.13 x 10^8
+samples because samples are at least three cycles apart. A capture holds at most 163,839 x 2^D input
+samples, so the eight captures add at most 5.3 x 10^6 samples. With the waits for a sample and the
+lead of 256 the total stays below 1.2 x 10^8 samples.
 
 Without a detection every handoff field (``code_chip``, ``code_frac``, ``carr_freq``, ``code_rate``
 and ``time_at``) is 0. The peak, second peak, delay and bin are reported in both cases.

@@ -39,7 +39,7 @@ module lao_acq_check
                                      (SECLEN_W'(r.sec_phase) >= r.sec_len));
     range_fail[3] <= (r.stages == 2'd3) || (r.mode == 2'd3);
     range_fail[4] <= rate_span >= (RATE_W + 1)'(r.code_rate);
-    range_fail[5] <= rate_limit_dec >= (RATE_W + 4)'(64'd1 << 31);
+    range_fail[5] <= rate_limit_dec >= (RATE_W + 4)'(64'd1 << 32);
     range_fail[6] <= {3'd0, chip_limit, 32'd0} > snap_capacity;
     range_fail[7] <= (47'({window, 8'd0}) > {r.code_len, 32'd0});
     range_fail[9] <= r.chan >= CHAN_W'(NUM_CHANNELS);

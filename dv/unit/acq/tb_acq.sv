@@ -344,7 +344,7 @@ module tb_acq;
                    (q.start_chip >= d.len) ||
                    (q.sec_valid && ((d.sec_len == 0) || (d.sec_len > 128) || (q.sec_phase >= d.sec_len))) ||
                    (q.stages == 3) || (q.mode == 3) || (d.span >= d.rate) ||
-                   (((d.rate + d.span) << d.stages) >= 64'sd2147483648) ||
+                   (((d.rate + d.span) << d.stages) >= TWO32) ||
                    (d.num_coh * d.len * TWO32 > 163839 * (d.rate << d.stages)) ||
                    (window * 256 > d.len * TWO32) || (d.span >= 32 * d.len);
     return d;
@@ -778,8 +778,16 @@ module tb_acq;
     r.tcoh_m1 = 2'd3;
     r.stages = 2'd0;
     q.push_back(r);
+    // one code step per decimated sample in the top bin, the first rate out of range
     r = make_request(7, 17);
     r.stages = 2'd2;
+    r.blocks_m1 = 2'd0;
+    r.code_rate = 32'd1073726374;  // (R + A) x 4 = 2^32
+    q.push_back(r);
+    r = make_request(10, 21);
+    r.stages = 2'd0;
+    r.blocks_m1 = 2'd0;
+    r.code_rate = 32'd4294951846;  // R + A = 2^32
     q.push_back(r);
     r = make_request(8, 18);
     r.sec_valid = 1'b1;
@@ -1147,6 +1155,32 @@ module tb_acq;
     set_signal(q, 2.0, -0.8);
     q.start_chip = 14'(start_chip_for(q));
     run_search(q, 1'b1, "E5a direct");
+
+    // code rate of a 20 Msps input without a stage, 0.51 chip per sample
+    q           = make_request(22, 5);
+    q.stages    = 2'd0;
+    q.code_rate = 32'd2196875772;
+    q.tcoh_m1   = 2'd3;
+    set_signal(q, 2.0, 1.2);
+    q.start_chip = 14'(start_chip_for(q));
+    run_search(q, 1'b1, "20 Msps");
+
+    // the highest legal rates, where the top bin steps the code on almost every decimated sample
+    q           = make_request(23, 6);
+    q.stages    = 2'd0;
+    q.blocks_m1 = 2'd0;
+    q.code_rate = 32'd4294951845;  // R + A = 2^32 - 1
+    set_signal(q, 2.0, 2.0);
+    q.start_chip = 14'(start_chip_for(q));
+    run_search(q, 1'b0, "rate limit direct");
+
+    q           = make_request(21, 7);
+    q.stages    = 2'd2;
+    q.blocks_m1 = 2'd0;
+    q.code_rate = 32'd1073726373;  // (R + A) x 4 = 2^32 - 4
+    set_signal(q, 2.0, 2.0);
+    q.start_chip = 14'(start_chip_for(q));
+    run_search(q, 1'b0, "rate limit two stages");
 
     cancel_tests();
   endtask
