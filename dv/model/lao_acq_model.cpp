@@ -100,7 +100,7 @@ AcqModel::AcqModel(const AcqRequest& request, unsigned num_channels) : request_(
   bad = bad || (q.sec_valid && (q.sec_len == 0 || q.sec_len > 128 || q.sec_phase >= q.sec_len));
   bad = bad || q.stages == 3 || q.mode == 3;
   bad = bad || largest >= rate;
-  bad = bad || (rate + largest) * scale >= (uint64_t(1) << 31);
+  bad = bad || (rate + largest) * scale >= (uint64_t(1) << 32);
   bad = bad || periods * length * kTwo32 > 163839 * rate * scale;
   bad = bad || uint64_t(blocks()) * 256 * (rate + largest) * scale > length * kTwo32;
   bad = bad || largest >= 32 * length;
