@@ -12,7 +12,7 @@ cover: depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang lao_pkg.sv lao_ram_1r1w.sv lao_fifo.sv lao_fv_peek.sv lao_fifo_fv.sv --top lao_fifo_fv -G DEPTH=3 -G WIDTH=4
+read_slang lao_pkg.sv lao_ram_1r1w.sv lao_fifo.sv lao_fv_peek.sv lao_fv_tracker.sv lao_fifo_fv.sv --top lao_fifo_fv -G DEPTH=3 -G WIDTH=4
 prep -top lao_fifo_fv
 
 [files]
@@ -20,4 +20,5 @@ prep -top lao_fifo_fv
 ../../rtl/common/lao_ram_1r1w.sv
 ../../rtl/common/lao_fifo.sv
 lao_fv_peek.sv
+lao_fv_tracker.sv
 lao_fifo_fv.sv

@@ -1,4 +1,4 @@
-// Formal harness of lao_fifo with one tracked word and a reference count.
+// Formal harness of lao_fifo with one tracked word.
 module lao_fifo_fv #(
     parameter int unsigned DEPTH = 3,
     parameter int unsigned WIDTH = 4
@@ -53,44 +53,29 @@ module lao_fifo_fv #(
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
-  // REFERENCE COUNT
-  logic [COUNT_W-1:0] ref_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ref_count <= '0;
-    else ref_count <= ref_count + COUNT_W'(push) - COUNT_W'(pop);
-  end
-
   // TRACKED WORD
-  // One push, picked freely, is followed to the output. The words ahead of it are counted down
-  // by the pops, so it must be the word popped when none is left ahead.
+  logic [COUNT_W-1:0] ref_count;
   logic               tracking;
-  logic               tracked_out;
   logic [  WIDTH-1:0] tracked_data;
   logic [COUNT_W-1:0] ahead;
-  logic [COUNT_W-1:0] ahead_at_push;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tracking    <= 1'b0;
-      tracked_out <= 1'b0;
-    end else begin
-      if (tracking && pop) begin
-        if (ahead == '0) begin
-          tracking    <= 1'b0;
-          tracked_out <= 1'b1;
-        end else begin
-          ahead <= ahead - 1'b1;
-        end
-      end
-      if (!tracking && !tracked_out && push && track_pick) begin
-        tracking      <= 1'b1;
-        tracked_data  <= in_data;
-        ahead         <= ref_count - COUNT_W'(pop);
-        ahead_at_push <= ref_count - COUNT_W'(pop);
-      end
-    end
-  end
+  lao_fv_tracker #(
+      .WIDTH  (WIDTH),
+      .DEPTH  (DEPTH),
+      .COUNT_W(COUNT_W)
+  ) u_tracker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (push),
+      .push_data   (in_data),
+      .pop         (pop),
+      .pop_data    (out_data),
+      .track_pick  (track_pick),
+      .ref_count   (ref_count),
+      .tracking    (tracking),
+      .tracked_data(tracked_data),
+      .ahead       (ahead)
+  );
 
   // HANDSHAKE HISTORY
   logic             stalled;
@@ -122,14 +107,6 @@ module lao_fifo_fv #(
   a_empty_after_reset :
   assert property (@(posedge clk) !rst_n || !after_reset || (count == '0 && !out_valid));
 
-  // ORDER
-  a_tracked_held :
-  assert property (@(posedge clk) !rst_n || !tracking || ahead < ref_count);
-
-  a_tracked_order :
-  assert property (@(posedge clk)
-      !rst_n || !tracking || !pop || ahead != '0 || out_data == tracked_data);
-
   // HANDSHAKE
   a_hold :
   assert property (@(posedge clk) !rst_n || !stalled || (out_valid && out_data == stalled_data));
@@ -138,10 +115,6 @@ module lao_fifo_fv #(
   assert property (@(posedge clk) !rst_n || wait_cycles <= 2'(MAX_WAIT));
 
   // REACHABILITY
-  c_tracked_through_full :
-  cover property (@(posedge clk)
-      rst_n && tracking && pop && ahead == '0 && ahead_at_push == COUNT_W'(DEPTH - 1));
-
   c_stall_when_full :
   cover property (@(posedge clk) rst_n && stalled && count == COUNT_W'(DEPTH));
 

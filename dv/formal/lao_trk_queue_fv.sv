@@ -1,4 +1,4 @@
-// Formal harness of the loop queue with one tracked dump and a reference count.
+// Formal harness of the loop queue with one tracked dump.
 module lao_trk_queue_fv
   import lao_pkg::*;
 #(
@@ -53,44 +53,29 @@ module lao_trk_queue_fv
     assume (!push || occupancy < (PTR_W + 1)'(DEPTH));
   end
 
-  // REFERENCE COUNT
-  logic [PTR_W:0] ref_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ref_count <= '0;
-    else ref_count <= ref_count + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
-  end
-
   // TRACKED DUMP
-  // One push, picked freely, is followed to the head. The dumps ahead of it are counted down by the
-  // pops, so it must be the head popped when none is left ahead.
+  logic [PTR_W:0] ref_count;
   logic           tracking;
-  logic           tracked_out;
   dump_t          tracked_dump;
   logic [PTR_W:0] ahead;
-  logic [PTR_W:0] ahead_at_push;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tracking    <= 1'b0;
-      tracked_out <= 1'b0;
-    end else begin
-      if (tracking && pop) begin
-        if (ahead == '0) begin
-          tracking    <= 1'b0;
-          tracked_out <= 1'b1;
-        end else begin
-          ahead <= ahead - 1'b1;
-        end
-      end
-      if (!tracking && !tracked_out && push && track_pick) begin
-        tracking      <= 1'b1;
-        tracked_dump  <= push_dump;
-        ahead         <= ref_count - (PTR_W + 1)'(pop);
-        ahead_at_push <= ref_count - (PTR_W + 1)'(pop);
-      end
-    end
-  end
+  lao_fv_tracker #(
+      .WIDTH  ($bits(dump_t)),
+      .DEPTH  (DEPTH),
+      .COUNT_W(PTR_W + 1)
+  ) u_tracker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (push),
+      .push_data   (push_dump),
+      .pop         (pop),
+      .pop_data    (head),
+      .track_pick  (track_pick),
+      .ref_count   (ref_count),
+      .tracking    (tracking),
+      .tracked_data(tracked_dump),
+      .ahead       (ahead)
+  );
 
   // HEAD WAIT
   logic [1:0] wait_cycles;
@@ -107,22 +92,11 @@ module lao_trk_queue_fv
   a_no_overflow :
   assert property (@(posedge clk) !rst_n || !overflow);
 
-  // EXACTLY ONCE, IN ORDER
-  a_tracked_held :
-  assert property (@(posedge clk) !rst_n || !tracking || ahead < ref_count);
-
-  a_tracked_leaves_in_order :
-  assert property (@(posedge clk)
-      !rst_n || !tracking || !pop || ahead != '0 || head == tracked_dump);
-
+  // PROGRESS
   a_head_within_wait :
   assert property (@(posedge clk) !rst_n || wait_cycles <= 2'(MAX_WAIT));
 
   // REACHABILITY
-  c_tracked_through_full :
-  cover property (@(posedge clk)
-      rst_n && tracking && pop && ahead == '0 && ahead_at_push == (PTR_W + 1)'(DEPTH - 1));
-
   c_full_head_waits :
   cover property (@(posedge clk) rst_n && head_valid && !pop && occupancy == (PTR_W + 1)'(DEPTH));
 

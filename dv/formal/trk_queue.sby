@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-read_slang lao_pkg.sv lao_ram_1r1w.sv lao_trk_queue.sv lao_fv_peek.sv lao_trk_queue_fv.sv --top lao_trk_queue_fv -G DEPTH=4 -D LAO_RAM_ARRAY
+read_slang lao_pkg.sv lao_ram_1r1w.sv lao_trk_queue.sv lao_fv_peek.sv lao_fv_tracker.sv lao_trk_queue_fv.sv --top lao_trk_queue_fv -G DEPTH=4 -D LAO_RAM_ARRAY
 prep -top lao_trk_queue_fv
 
 [files]
@@ -20,4 +20,5 @@ prep -top lao_trk_queue_fv
 ../../rtl/common/lao_ram_1r1w.sv
 ../../rtl/trk/lao_trk_queue.sv
 lao_fv_peek.sv
+lao_fv_tracker.sv
 lao_trk_queue_fv.sv
