@@ -7,7 +7,8 @@
 # with exit code 0 and a FAIL status.
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq ctl_eval nco_rsp nco_seq rep_axi trk_queue
+FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq ctl_eval nco_rsp nco_seq rep_axi trk_queue \
+                  trk_cordic
 FORMAL_BOUNDED := trk_bound
 SBY            ?= sby
 FORMAL_TIMEOUT ?= 1200
