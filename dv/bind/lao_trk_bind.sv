@@ -1,4 +1,4 @@
-// Attaches the loop processor checker.
+// Attaches the loop processor checkers.
 bind lao_trk lao_trk_chk #(
   .QUEUE_DEPTH(QUEUE_DEPTH)
 ) u_trk_chk (
@@ -17,4 +17,20 @@ bind lao_trk lao_trk_chk #(
   .upd_gen   (upd_out.upd.gen),
   .occupancy (occupancy),
   .overflow  (overflow)
+);
+
+bind lao_trk_cordic lao_trk_cordic_chk u_cordic_chk (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .out_valid(out_valid),
+  .out_mag  (out_mag)
+);
+
+bind lao_trk_core lao_trk_disc_chk #(
+  .NUM_MAGS(NUM_CORDIC_OPS)
+) u_disc_chk (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .read (disc_step[0]),
+  .mag  (mag)
 );

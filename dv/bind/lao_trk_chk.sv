@@ -178,3 +178,57 @@ module lao_trk_chk
               head_chan, UPD_BUDGET);
 
 endmodule
+
+// Magnitude bound of the loop CORDIC, on which the code discriminator relies.
+module lao_trk_cordic_chk
+  import lao_trk_pkg::*;
+(
+  input logic             clk,
+  input logic             rst_n,
+  input logic             out_valid,
+  input logic [MAG_W-1:0] out_mag
+);
+
+  // The pipeline starts from any value, so the check starts once it has been reset. The guard sits
+  // in the antecedent because disable iff would read this edge's update of reset_seen.
+  bit reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_magnitude_bound :
+  assert property (@(posedge clk) reset_seen && out_valid |-> !out_mag[MAG_W-1])
+  else $error("CORDIC magnitude %0h reaches bit %0d", $sampled(out_mag), MAG_W - 1);
+
+endmodule
+
+// Magnitudes read by the code discriminator, which must keep within the CORDIC bound.
+module lao_trk_disc_chk
+  import lao_trk_pkg::*;
+#(
+  parameter int unsigned NUM_MAGS = 7
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic             read,
+  input logic [MAG_W-1:0] mag[NUM_MAGS]
+);
+
+  bit   reset_seen = 1'b0;
+  logic over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  always_comb begin
+    over = 1'b0;
+    for (int k = 0; k < NUM_MAGS; k++) over |= mag[k][MAG_W-1];
+  end
+
+  a_magnitude_in_bound :
+  assert property (@(posedge clk) reset_seen && rst_n && read |-> !over)
+  else $error("discriminator reads a magnitude with bit %0d set", MAG_W - 1);
+
+endmodule
