@@ -43,15 +43,20 @@ test-ctl-mut:
 EQY_JOBS ?= 1
 
 eqy_read = read_slang --allow-toplevel-iface-ports -Wno-index-oob $(wildcard $(1)/macros/*.sv) \
-  -F $(1)/common/common.f -F $(1)/$(2)/$(2).f --top $(3)
+  -F $(1)/common/common.f -F $(1)/$(2)/$(2).f $(4) --top $(3)
 
-# eqy_run(NAME,TOP,UNIT)
-define eqy_run
+# mutation_check(NAME)
+define mutation_check
 	@if diff -rq $(ROOT)/rtl $(RTL_DIR) > /dev/null; then \
 	  echo "$(1): RTL_DIR holds no mutation, run it through dv/mutants/run.py" >&2; exit 1; fi
+endef
+
+# eqy_run(NAME,TOP,UNIT[,EXTRA_FILES]), with EXTRA_FILES read on both sides
+define eqy_run
+	$(call mutation_check,$(1))
 	rm -rf $(BUILD)/$(1) && mkdir -p $(BUILD)/$(1)
-	printf '%s\n' '[gold]' '$(call eqy_read,$(ROOT)/rtl,$(3),$(2))' 'prep -top $(2)' '' \
-	  '[gate]' '$(call eqy_read,$(RTL_DIR),$(3),$(2))' 'prep -top $(2)' '' \
+	printf '%s\n' '[gold]' '$(call eqy_read,$(ROOT)/rtl,$(3),$(2),$(4))' 'prep -top $(2)' '' \
+	  '[gate]' '$(call eqy_read,$(RTL_DIR),$(3),$(2),$(4))' 'prep -top $(2)' '' \
 	  '[strategy sat]' 'use sat' 'depth 5' > $(BUILD)/$(1)/$(1).eqy
 	cd $(BUILD)/$(1) && eqy -j $(EQY_JOBS) -f $(1).eqy -d work > eqy.log 2>&1 || \
 	  { tail -20 eqy.log; exit 1; }
@@ -65,3 +70,17 @@ eqy-rep-002:
 .PHONY: eqy-ctl-001
 eqy-ctl-001:
 	$(call eqy_run,eqy-ctl-001,lao_ctl_pick,ctl)
+
+# The magnitude bit that trk-001 drops is never set, which takes two proofs. The CORDIC bound proof
+# of dv/formal runs on the mutated copy, and eqy then proves the discriminator equal to the original
+# on every magnitude within that bound.
+.PHONY: eqy-trk-001
+eqy-trk-001:
+	$(call mutation_check,eqy-trk-001)
+	rm -rf $(BUILD)/eqy-trk-001-bound && mkdir -p $(BUILD)/eqy-trk-001-bound/dv/formal
+	ln -s $(RTL_DIR) $(BUILD)/eqy-trk-001-bound/rtl
+	cp $(ROOT)/dv/formal/trk_cordic.sby $(ROOT)/dv/formal/lao_trk_cordic_fv.sv \
+	  $(BUILD)/eqy-trk-001-bound/dv/formal/
+	$(MAKE) --no-print-directory formal-trk_cordic FORMAL_DIR=$(BUILD)/eqy-trk-001-bound/dv/formal \
+	  FORMAL_BUILD=$(BUILD)/eqy-trk-001-bound
+	$(call eqy_run,eqy-trk-001,lao_trk_disc_bounded,trk,$(ROOT)/dv/formal/lao_trk_disc_bounded.sv)
