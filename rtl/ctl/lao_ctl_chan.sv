@@ -17,6 +17,7 @@ module lao_ctl_chan
     input action_arg_t arg,
     input logic [TIME_W-1:0] time_now,
     input logic queue_empty,
+    input logic code_hold,  // the evaluator serves this channel in the next cycle
 
     // EVENTS
     // The event structs are read in part.
@@ -217,6 +218,11 @@ module lao_ctl_chan
               stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
           hit_cpl = 1'b1;
         end
+        A_RES_LATE: begin
+          next =
+              stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_HANDOFF_LATE, time_now));
+          hit_cpl = 1'b1;
+        end
         A_HANDOFF: begin
           next.fl_phase     = PH_ARMED;
           next.fl_handoff   = 1'b1;
@@ -357,7 +363,7 @@ module lao_ctl_chan
       idle_low_seen <= 1'b0;
     end else begin
       // A head read implies a queued command, so the queue count alone keeps code_idle low.
-      code_idle     <= stepped.state == ST_IDLE && !stepped.fl_valid && queue_empty;
+      code_idle     <= stepped.state == ST_IDLE && !stepped.fl_valid && queue_empty && !code_hold;
       idle_low_seen <= !code_idle;
     end
   end

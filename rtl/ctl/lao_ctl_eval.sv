@@ -95,6 +95,7 @@ module lao_ctl_eval
   logic      [       3:0] action_code;
   logic      [       3:0] action_reason;
   acq_res_t               res_q;
+  logic      [TIME_W-1:0] res_lead_q;  // handoff sample less the time at the result
 
   function automatic logic [1:0] track_mode(input logic [OP_W-1:0] op);
     return (op == OP_TRACK_E5A) ? MODE_E5A : (op == OP_TRACK_E5B) ? MODE_E5B : MODE_JOINT;
@@ -188,14 +189,21 @@ module lao_ctl_eval
   // EVALUATOR
   logic      [1:0] arm_mode;
   logic            accept;  // the decision starts a request
+  logic            res_match;  // the result answers the acquire in flight
+  logic            res_on_time;  // the handoff sample can still be armed
   logic            handoff;  // the result hands the channel off
   ev_state_e       ev_next;
 
+  // The lead is taken modulo 2^64 and bounded above like a start sample, so that a handoff sample
+  // that has passed, even across a wrap of the receiver time, never reads as ahead.
+  assign res_on_time = res_lead_q >= TIME_W'(START_LEAD_SAMPLES) &&
+                       res_lead_q <= START_RANGE_SAMPLES;
+
   assign arm_mode = (entry_q.op == OP_RETUNE) ? cur_ctx_q.mode : track_mode(entry_q.op);
   assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;
-  assign handoff  = cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
-                    cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag &&
-                    !res_q.range_err && res_q.detected;
+  assign res_match = cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
+                     cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag;
+  assign handoff = res_match && !res_q.range_err && res_q.detected && res_on_time;
 
   always_comb begin
     ev_next = ev_state;
@@ -424,10 +432,10 @@ module lao_ctl_eval
         if (cur_ctx_q.fl_phase == PH_PULL) action = A_SUPERSEDE;
       end
       EV_RES: begin
-        if (cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
-            cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag) begin
+        if (res_match) begin
           if (res_q.range_err) action = A_RES_REJECT;
           else if (!res_q.detected) action = A_RES_FAIL;
+          else if (!res_on_time) action = A_RES_LATE;
           else action = A_HANDOFF;
         end
       end
@@ -443,6 +451,18 @@ module lao_ctl_eval
       EV_ACQ_CANCEL: action = A_ACQ_CANCEL_SENT;
       default: action = A_NONE;
     endcase
+  end
+
+  // CODE WRITE GATE
+  // A channel's gate closes in the cycle its command evaluation begins and stays closed while the
+  // evaluator serves it. An acquire waiting for the engine has left its queue and is not yet in
+  // flight, and without this a burst could start on the code that the search is about to read.
+  logic [NUM_CH-1:0] code_hold;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_hold
+    assign code_hold[c] = (ev_state == EV_IDLE) ?
+                          queue_visit && pick_cmd_chan == CHAN_W'(c) :
+                          cur == CHAN_W'(c) && ev_next != EV_IDLE;
   end
 
   // CHANNEL CONTEXTS
@@ -480,6 +500,7 @@ module lao_ctl_eval
         .arg             (arg),
         .time_now        (time_now),
         .queue_empty     (queue_count[c] == '0),
+        .code_hold       (code_hold[c]),
         .cpl_take        (cpl_take[c]),
         .nco_rsp_valid   (nco_rsp_valid),
         .nco_rsp         (nco_rsp),
@@ -569,12 +590,14 @@ module lao_ctl_eval
     always_ff @(posedge clk) begin
       if (take_res) begin
         res_q       <= acq_res;
+        res_lead_q  <= acq_res.time_at - time_now;
         acq_rec     <= acq_res;
         acq_rec_gen <= ctx[acq_res.chan].gen;
       end
     end
   end else begin : g_no_acq_rec
     assign res_q       = '0;
+    assign res_lead_q  = '0;
     assign acq_rec     = '0;
     assign acq_rec_gen = '0;
   end

@@ -175,6 +175,9 @@ package lao_ctl_pkg;
   endfunction
 
   // COMPLETIONS
+  // reason of an acquire whose handoff sample was too close or already passed
+  localparam logic [3:0] RSN_HANDOFF_LATE = 4'd8;
+
   typedef struct packed {
     logic [OP_W-1:0]   op;
     logic [TAG_W-1:0]  tag;
@@ -253,6 +256,7 @@ package lao_ctl_pkg;
     A_CANCEL_RESOLVE,   // cancel answered
     A_RES_REJECT,
     A_RES_FAIL,
+    A_RES_LATE,
     A_HANDOFF
   } action_e;
 

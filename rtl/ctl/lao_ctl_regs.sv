@@ -133,6 +133,7 @@ module lao_ctl_regs
   logic    [       1:0] write_page;  // 0 global, 1 intake, 2 acquisition
   logic    [      31:0] write_bits;  // data masked by strobes
   logic    [      31:0] write_bytes;
+  logic                 write_whole;  // all four byte strobes set
   logic                 write_err;
 
   assign axil.awready = port_rst_n && rst_n && aw_open;
@@ -190,6 +191,7 @@ module lao_ctl_regs
       write_page  <= write_addr[9:8];
       write_bytes <= byte_mask(write_strb);
       write_bits  <= write_data & byte_mask(write_strb);
+      write_whole <= &write_strb;
     end
     if (write_s2) axil.bresp <= write_err ? RESP_SLV : RESP_OK;
   end
@@ -200,13 +202,15 @@ module lao_ctl_regs
   logic wr_global;
   logic wr_chan;
   logic cmd_write;
+  logic cmd_partial;
   logic queue_full;
 
-  assign wr_global  = write_s2 && write_dec.kind == PAGE_GLOBAL;
-  assign wr_chan    = write_s2 && write_dec.kind == PAGE_CHAN;
-  assign cmd_write  = wr_chan && write_dec.word == W_CMD;
-  assign queue_full = queue_count[write_dec.chan] >= QCNT_W'(QUEUE_DEPTH);
-  assign write_err  = (write_dec.kind == PAGE_NONE) || (cmd_write && queue_full);
+  assign wr_global   = write_s2 && write_dec.kind == PAGE_GLOBAL;
+  assign wr_chan     = write_s2 && write_dec.kind == PAGE_CHAN;
+  assign cmd_write   = wr_chan && write_dec.word == W_CMD && write_whole;
+  assign cmd_partial = wr_chan && write_dec.word == W_CMD && !write_whole;
+  assign queue_full  = queue_count[write_dec.chan] >= QCNT_W'(QUEUE_DEPTH);
+  assign write_err   = (write_dec.kind == PAGE_NONE) || (cmd_write && queue_full) || cmd_partial;
 
   function automatic logic wr_at(input logic [1:0] page_sel, input logic [7:0] offset);
     return wr_global && write_page == page_sel && write_dec.offset == offset;
