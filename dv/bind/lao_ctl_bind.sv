@@ -39,7 +39,11 @@ bind lao_ctl lao_ctl_chk #(
     .view          (view),
     .eval_cur      (u_eval.cur),
     .ev_state      (u_eval.ev_state),
-    .rsp_kind      (u_eval.rsp_kind)
+    .rsp_kind      (u_eval.rsp_kind),
+    .visit         (u_eval.queue_visit),
+    .visit_chan    (u_eval.pick_cmd_chan),
+    .code_idle     (code_ctl.code_idle[NUM_CH-1:0]),
+    .code_busy     (code_ctl.code_busy[NUM_CH-1:0])
 );
 
 bind lao_ctl lao_ctl_cov #(

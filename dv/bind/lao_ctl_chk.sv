@@ -51,7 +51,13 @@ module lao_ctl_chk
     input lao_ctl_pkg::chan_view_t [NUM_CH-1:0] view,
     input logic                   [CHAN_W-1:0] eval_cur,
     input lao_ctl_pkg::ev_state_e              ev_state,
-    input lao_ctl_pkg::wait_e                  rsp_kind
+    input lao_ctl_pkg::wait_e                  rsp_kind,
+    input logic                                visit,
+    input logic                   [CHAN_W-1:0] visit_chan,
+
+    // CODE OWNERSHIP
+    input logic [NUM_CH-1:0] code_idle,
+    input logic [NUM_CH-1:0] code_busy
 );
 
   // RESET
@@ -232,6 +238,47 @@ module lao_ctl_chk
                      hit_q && cpl[c].op == OP_RETUNE && cpl[c].code == CPL_DONE |->
                      boundary_q && cpl[c].time_at == boundary_time_q)
     else $error("channel %0d: retune done away from its commit", c);
+  end
+
+  // CODE WRITE GATE
+  // From the cycle after the evaluation of a command begins until the channel is IDLE again with
+  // nothing in flight and the evaluator gone, the gate stays closed. The code loader checks the
+  // gate in the cycle after it takes a burst's address, which is the first cycle of code_busy, so
+  // a burst accepted whole starts with code_busy rising while code_idle is high.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_gate
+    logic visit_here;
+    logic served;
+    logic idle_again;
+    logic evaluated;  // an evaluation has begun and the channel is not IDLE again
+    logic busy_q;
+
+    assign visit_here = visit && visit_chan == CHAN_W'(c);
+    assign served     = ev_state != lao_ctl_pkg::EV_IDLE && eval_cur == CHAN_W'(c);
+    assign idle_again = view[c].state == ST_IDLE && !view[c].in_flight && !served;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        evaluated <= 1'b0;
+        busy_q    <= 1'b0;
+      end else begin
+        busy_q <= code_busy[c];
+        if (visit_here) evaluated <= 1'b1;
+        else if (idle_again) evaluated <= 1'b0;
+      end
+    end
+
+    no_burst_open_at_evaluation:
+    assert property (@(posedge clk) disable iff (!rst_n) visit_here |-> !code_busy[c])
+    else $error("channel %0d: evaluation began during a code burst", c);
+
+    gate_closed_while_evaluated:
+    assert property (@(posedge clk) disable iff (!rst_n) evaluated && !idle_again |-> !code_idle[c])
+    else $error("channel %0d: code write gate open after its evaluation began", c);
+
+    no_code_write_while_evaluated:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     code_busy[c] && !busy_q && code_idle[c] |-> !(evaluated && !idle_again))
+    else $error("channel %0d: code burst accepted after its evaluation began", c);
   end
 
   status_record_fits:
