@@ -21,6 +21,7 @@ module tb;
   localparam int unsigned R_FLAGS = 'h60, R_SLEW = 'h64, R_ACQ_SEARCH = 'h68, R_ACQ_START = 'h6C;
   localparam int unsigned R_ACQ_BIN = 'h70, R_ACQ_TEST = 'h74, R_CMD = 'h80, R_STATE = 'h90;
   localparam int unsigned R_LAST_STATUS = 'h94, R_CPL_COUNT = 'h98, R_CN0 = 'h9C;
+  localparam int RSN_HANDOFF_LATE = 8;
 
   typedef enum {
     ACC_RW,
@@ -191,6 +192,7 @@ module tb;
   end
 
   bit fast_bus = 1'b0;
+  longint unsigned write_accepted;  // cycle in which the last write was accepted
 
   task automatic gap();
     int n;
@@ -208,6 +210,7 @@ module tb;
     axil.wdata   = data;
     axil.wstrb   = strb;
     do @(posedge clk); while (!(axil.awready && axil.wready));
+    write_accepted = cycle;
     #1;
     axil.awvalid = 0;
     axil.wvalid  = 0;
@@ -332,6 +335,8 @@ module tb;
   bit commit_with_answer = 1'b0;  // ... and the commit notice comes with the answer
   bit commit_at_answer = 1'b0;
   bit commit_sent = 1'b0;
+  bit nco_stall = 1'b0;  // hold req_ready low
+  longint unsigned nco_req_at[NCH];
 
   initial begin
     nco.req_ready    = 0;
@@ -389,8 +394,9 @@ module tb;
         c = int'(nco.req.chan);
         nco_last_req.push_back(nco.req);
         nco_req_cycle = cycle;
+        nco_req_at[c] = cycle;
         `CHECK(nco_rsp_in < 0, "second NCO request before the answer")
-        `CHECK(!code_ctl.code_busy[c], "request while a code burst is in progress")
+        `CHECK(!code_loading(c), "request while a code burst is in progress")
         nco_rsp_q.chan = CHAN_W'(c);
         nco_rsp_q.result = NRSP_ARMED;
         nco_rsp_q.time_at = '0;
@@ -459,7 +465,7 @@ module tb;
       end
     end
     #1;
-    nco.req_ready = 1'($urandom_range(0, 3) != 0);
+    nco.req_ready = nco_stall ? 1'b0 : 1'($urandom_range(0, 3) != 0);
     foreach (nco_ch[c]) nco.running[c] = nco_ch[c].running;
   end
 
@@ -479,16 +485,49 @@ module tb;
 
   // CODE LOADER
   logic [NCH-1:0] busy_request = '0;
+  logic [NCH-1:0] burst_open = '0;
+  logic [NCH-1:0] burst_writing = '0;
 
   initial code_ctl.code_busy = '0;
 
-  // a burst starts only on an idle channel and holds the channel while it runs
+  // A requested burst starts only on an idle channel and holds the channel while it runs. A burst
+  // of code_burst holds it whatever its answer, like the loader.
   always @(posedge clk) begin
     for (int c = 0; c < NCH; c++) begin
       if (busy_request[c] && code_ctl.code_idle[c]) code_ctl.code_busy[c] <= 1'b1;
       if (!busy_request[c]) code_ctl.code_busy[c] <= 1'b0;
+      if (burst_open[c]) code_ctl.code_busy[c] <= 1'b1;
     end
   end
+
+  function automatic bit code_loading(int c);
+    return burst_writing[c] || (busy_request[c] && code_ctl.code_busy[c]);
+  endfunction
+
+  typedef struct {
+    longint unsigned taken;  // cycle of the address handshake
+    longint unsigned ended;  // last cycle of code_busy
+    bit              okay;
+  } burst_t;
+
+  // A write burst of the given beats with the loader's timing: code_busy from the cycle after the
+  // address handshake, the gate checked in that cycle, then one beat a cycle and the response.
+  task automatic code_burst(int c, int beats, output burst_t b);
+    @(posedge clk);
+    #1;
+    b.taken = cycle;
+    burst_open[c] = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    b.okay = code_ctl.code_idle[c];
+    #1;
+    burst_writing[c] = b.okay;
+    repeat (beats + 1) @(posedge clk);
+    #1;
+    b.ended = cycle;
+    burst_open[c] = 1'b0;
+    burst_writing[c] = 1'b0;
+  endtask
 
   // ACQUISITION ENGINE
   typedef struct {
@@ -505,6 +544,10 @@ module tb;
   acq_req_t         acq_last_req;
   int               acq_requests = 0;
   logic      [63:0] acq_time_at = 64'd5000;
+  int               acq_time_mode = 0;  // 0 fixed, 1 now + acq_lead each cycle, 2 when sent
+  logic      [63:0] acq_lead = 64'd256;
+  bit               acq_stall = 1'b0;  // hold req_ready low
+  longint unsigned  acq_req_at        [NCH];
 
   initial begin
     acq.req_ready    = 0;
@@ -534,7 +577,9 @@ module tb;
         int c;
         c = int'(acq.req.chan);
         `CHECK(!acq_ch[c].live, "second live acquisition request for a channel")
+        `CHECK(!code_loading(c), "acquisition request while a code burst is in progress")
         acq_last_req = acq.req;
+        acq_req_at[c] = cycle;
         acq_requests++;
         acq_ch[c].live   = 1;
         acq_ch[c].tag    = acq.req.tag;
@@ -570,7 +615,7 @@ module tb;
             acq.res.code_frac  <= 32'hABCD_0000;
             acq.res.carr_freq  <= 32'h0012_3456;
             acq.res.code_rate  <= 32'h0876_5432;
-            acq.res.time_at    <= acq_time_at;
+            acq.res.time_at    <= (acq_time_mode == 2) ? time_now + acq_lead : acq_time_at;
             acq.res.peak       <= 16'h4321;
             acq.res.second     <= 16'h0321;
             acq.res.peak_delay <= 10'h155;
@@ -581,8 +626,22 @@ module tb;
       end
     end
     #1;
-    acq.req_ready    = 1'($urandom_range(0, 1));
+    acq.req_ready    = acq_stall ? 1'b0 : 1'($urandom_range(0, 1));
     acq.cancel_ready = 1'($urandom_range(0, 1));
+    if (acq_time_mode == 1 && acq.res_valid) acq.res.time_at = nco.time_now + acq_lead;
+  end
+
+  // the result as control takes it, with the time it sees then
+  int          take_chan = -1;
+  logic [63:0] take_now;
+  logic [63:0] take_time_at;
+
+  always @(posedge clk) begin
+    if (rst_n && acq.res_valid && acq.res_ready) begin
+      take_chan    = int'(acq.res.chan);
+      take_now     = nco.time_now;
+      take_time_at = acq.res.time_at;
+    end
   end
 
   // REPORTS AND DUMPS
@@ -683,7 +742,7 @@ module tb;
   endtask
 
   // wait for the completion of (c, tag) and check it
-  task automatic expect_cpl(int c, int tag, int op, cpl_e code, reason_e reason, int limit = 4000);
+  task automatic expect_cpl(int c, int tag, int op, cpl_e code, int reason, int limit = 4000);
     bit fields_ok;
     int at;
     int n = 0;
@@ -1234,20 +1293,7 @@ module tb;
     expect_state(c, ST_IDLE);
     hold_commits = 0;
 
-    stage_start(c);
-    command(c, OP_TRACK_JOINT, tag);
-    wait_cycles(120);
-    send_report(c, RPT_LOCK);
-    expect_cpl(c, tag, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
-    hold_commits   = 1;
-    cancel_commits = 1;
-    command(c, OP_RETUNE, tag);
-    wait_cycles(40);
-    command(c, OP_RELEASE, t2);
-    expect_cpl(c, tag, OP_RETUNE, CPL_DONE, RSN_NONE);
-    expect_cpl(c, t2, OP_RELEASE, CPL_DONE, RSN_NONE);
-    hold_commits   = 0;
-    cancel_commits = 0;
+    retune_meets_release(c, 1'b0);
 
     // pull-in limit
     wr(base(c) + R_PULL_IN, 3);
@@ -1296,7 +1342,8 @@ module tb;
       return;
     end
 
-    // detection and handoff
+    // detection and handoff, on a sample far enough ahead for every handoff below
+    acq_time_at = time_now + 64'd100000;
     rd('h204, count_before);
     n_acq = record_count(REC_ACQ);
     acq_outcome = 0;
@@ -1744,8 +1791,9 @@ module tb;
   // CANCEL MEETS COMMIT
   // The NCO answers a cancel as committed in the cycle of the commit notice. A retune that
   // committed reached its goal and completes as done, a start that committed is superseded.
-  task automatic test_cancel_meets_commit();
-    int c = 8;
+  // A locked channel takes a retune with commits held, then a release. The cancel finds the retune
+  // committed, alone or, with notice set, together with its commit notice. Either way it is done.
+  task automatic retune_meets_release(int c, bit notice);
     int tag;
     int release_tag;
 
@@ -1756,14 +1804,28 @@ module tb;
     expect_cpl(c, tag, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
 
     hold_commits       = 1;
-    commit_with_answer = 1;
+    cancel_commits     = !notice;
+    commit_with_answer = notice;
     command(c, OP_RETUNE, tag);
     wait_cycles(40);
     command(c, OP_RELEASE, release_tag);
     expect_cpl(c, tag, OP_RETUNE, CPL_DONE, RSN_NONE);
     expect_cpl(c, release_tag, OP_RELEASE, CPL_DONE, RSN_NONE);
     expect_state(c, ST_IDLE);
+    hold_commits       = 0;
+    cancel_commits     = 0;
+    commit_with_answer = 0;
+  endtask
 
+  task automatic test_cancel_meets_commit();
+    int c = 8;
+    int tag;
+    int release_tag;
+
+    retune_meets_release(c, 1'b1);
+
+    hold_commits       = 1;
+    commit_with_answer = 1;
     stage_start(c);
     command(c, OP_TRACK_JOINT, tag);
     wait_cycles(40);
@@ -1773,6 +1835,283 @@ module tb;
     expect_state(c, ST_IDLE);
     hold_commits       = 0;
     commit_with_answer = 0;
+  endtask
+
+  // LATE HANDOFF
+  // A detection hands off only when its sample lies 64 to 2^32 samples ahead of the time control
+  // sees when it takes the result, counted modulo 2^64. Otherwise the acquire fails as late, the
+  // channel stays IDLE and nothing is armed, while the acquisition record is still sent.
+  function automatic bit handoff_due(logic [63:0] time_at, logic [63:0] now);
+    logic [63:0] lead;
+    lead = time_at - now;
+    return lead >= 64'd64 && lead <= 64'h1_0000_0000;
+  endfunction
+
+  function automatic int start_requests(int c);
+    int n = 0;
+    foreach (nco_last_req[k]) begin
+      if (nco_last_req[k].chan == CHAN_W'(c) && nco_last_req[k].kind == NREQ_START) n++;
+    end
+    return n;
+  endfunction
+
+  // Acquire with a detection on channel c and check the outcome against the rule. The result is
+  // presented as acq_time_mode sets, and want_handoff names the side of the rule the case is for.
+  task automatic acquire_and_check(int c, bit want_handoff);
+    int tag;
+    int release_tag;
+    int starts;
+    int acq_records;
+    int at;
+    bit handoff;
+    logic [31:0] count;
+    logic [31:0] v;
+
+    acq_outcome = 0;
+    acq_records = record_count(REC_ACQ, c);
+    starts      = start_requests(c);
+    rd(base(c) + R_CPL_COUNT, count);
+    take_chan = -1;
+    command(c, OP_ACQUIRE, tag);
+    for (int n = 0; n < 20000 && take_chan != c; n++) @(posedge clk);
+    `CHECK(take_chan == c, $sformatf("channel %0d: result never taken", c))
+    if (acq_time_mode == 1) begin
+      `CHECK(take_time_at - take_now == acq_lead, $sformatf(
+             "result taken with lead 0x%0h, meant 0x%0h", take_time_at - take_now, acq_lead))
+    end
+    handoff = handoff_due(take_time_at, take_now);
+    `CHECK(handoff == want_handoff, $sformatf("handoff sample 0x%0h at 0x%0h is on the wrong side",
+                                              take_time_at, take_now))
+    if (handoff) begin
+      expect_cpl(c, tag, OP_ACQUIRE, CPL_DONE, RSN_NONE);
+      `CHECK(start_requests(c) == starts + 1, "no start for a handoff in time")
+      `CHECK(nco_ch[c].cfg.start_time == take_time_at, "handoff start sample")
+      expect_state(c, ST_PULL_IN);
+      command(c, OP_RELEASE, release_tag);
+      expect_cpl(c, release_tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+      count = count + 2;
+    end else begin
+      expect_cpl(c, tag, OP_ACQUIRE, CPL_FAILED, RSN_HANDOFF_LATE);
+      expect_state(c, ST_IDLE);
+      `CHECK(start_requests(c) == starts, "start requested for a late handoff")
+      `CHECK(!nco_ch[c].armed, "NCO armed by a late handoff")
+      rd(base(c) + R_LAST_STATUS, v);
+      `CHECK(v == {12'h0, 4'(RSN_HANDOFF_LATE), 4'(CPL_FAILED), 4'(OP_ACQUIRE), 8'(tag)},
+             $sformatf("LAST_STATUS 0x%0h after a late handoff", v))
+      count = count + 1;
+    end
+    for (int n = 0; n < 2000 && record_count(REC_ACQ, c) == acq_records; n++) @(posedge clk);
+    `CHECK(record_count(REC_ACQ, c) == acq_records + 1, "acquisition record missing")
+    at = -1;
+    foreach (rx_start[k]) begin
+      if (rx_words[rx_start[k]][63:60] == REC_ACQ && rx_words[rx_start[k]][47:40] == c) begin
+        at = rx_start[k];
+      end
+    end
+    if (at >= 0) begin
+      `CHECK(rx_words[at+1] == take_time_at && rx_words[at+4][56] && rx_words[at+5] == 64'(tag),
+             "acquisition record of the handoff")
+    end
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count, $sformatf("CPL_COUNT %0d, expected %0d", v, count))
+  endtask
+
+  task automatic test_handoff_late();
+    int c = 14;
+    int other = 15;
+    int tag;
+    int other_tag;
+    logic [63:0] leads[$];
+    bit due[$];
+
+    stage_start(c);
+
+    // the lead at the take, on both sides of each limit
+    leads = '{64'd64, 64'd63, 64'd65, 64'd0, '1, 64'd300, 64'h1_0000_0000, 64'h1_0000_0001,
+              64'h8000_0000_0000_0000, 64'hFFFF_FF00_0000_0000};
+    due   = '{1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0};
+    acq_time_mode = 1;
+    foreach (leads[n]) begin
+      acq_lead = leads[n];
+      acquire_and_check(c, due[n]);
+    end
+
+    // across the wrap of the receiver time: ahead, then passed
+    while (time_now < 64'hFFFF_FFFF_FFFF_FF00) @(posedge clk);
+    acq_lead = 64'd1000;
+    acquire_and_check(c, 1'b1);
+    while (time_now >= 64'h8000_0000_0000_0000) @(posedge clk);
+    acq_lead = -64'sd4000;
+    acquire_and_check(c, 1'b0);
+    `CHECK(take_time_at > take_now, "the passed sample did not lie across the wrap")
+
+    // The result carries a lead of 256 samples when sent and waits for the evaluator, which is
+    // held by an NCO request of another channel that is not taken.
+    acq_time_mode = 2;
+    acq_lead      = 64'd256;
+    stage_start(other);
+    for (int n = 0; n < 3; n++) begin
+      int stall;
+      stall = (n == 0) ? 100 : (n == 1) ? 250 : 2000;
+      acq_hold = 1;
+      acq_req_at[c] = 0;
+      fork
+        acquire_and_check(c, n == 0);
+        begin
+          while (acq_req_at[c] == 0) @(posedge clk);
+          nco_stall = 1;
+          command(other, OP_TRACK_JOINT, other_tag);
+          wait_cycles(60);
+          acq_hold = 0;
+          while (!acq.res_valid) @(posedge clk);
+          wait_cycles(3 * stall);
+          nco_stall = 0;
+        end
+      join
+      command(other, OP_RELEASE, tag);
+      expect_cpl(other, other_tag, OP_TRACK_JOINT, CPL_SUPERSEDED, RSN_NONE);
+      expect_cpl(other, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    end
+    acq_time_mode = 0;
+  endtask
+
+  // CODE WRITE AGAINST EVALUATION
+  // A burst either writes the whole code before the command takes effect, which waits for it, or is
+  // refused. One accepted up to two cycles after the CMD write is written, a later one is refused.
+  task automatic test_code_gate();
+    int c = 9;
+    int okay = 0;
+    int refused = 0;
+    int waited = 0;
+
+    acq_outcome = 1;
+    for (int k = 0; k < 48; k++) begin
+      int op;
+      int tag;
+      int release_tag;
+      int burst_delay;
+      int cmd_delay;
+      int beats;
+      int offset;
+      longint unsigned cmd_at;
+      longint unsigned taken_at;
+      burst_t b;
+
+      op = (k % 2 == 0) ? OP_ACQUIRE : OP_TRACK_JOINT;
+      if (!ACQ) op = OP_TRACK_JOINT;
+      stage_start(c);
+      for (int n = 0; n < 1000 && !code_ctl.code_idle[c]; n++) @(posedge clk);
+      `CHECK(code_ctl.code_idle[c], "gate closed on an idle channel")
+      offset      = $urandom_range(0, 50) - 12;
+      cmd_delay   = (offset < 0) ? -offset : 0;
+      burst_delay = (offset < 0) ? 0 : offset;
+      beats       = $urandom_range(1, 24);
+      nco_req_at[c] = 0;
+      acq_req_at[c] = 0;
+      fork
+        begin
+          wait_cycles(cmd_delay);
+          command(c, op, tag);
+          cmd_at = write_accepted;
+        end
+        begin
+          wait_cycles(burst_delay);
+          code_burst(c, beats, b);
+        end
+        if (op == OP_ACQUIRE) begin
+          acq_stall = 1;
+          wait_cycles($urandom_range(10, 60));
+          acq_stall = 0;
+        end
+      join
+      taken_at = b.taken;
+
+      if (op == OP_ACQUIRE) begin
+        expect_cpl(c, tag, op, CPL_FAILED, RSN_NO_DETECTION);
+        `CHECK(acq_req_at[c] != 0, "no acquisition request")
+        if (b.okay) begin
+          `CHECK(acq_req_at[c] > b.ended, $sformatf(
+                 "search requested in cycle %0d, burst ended in cycle %0d", acq_req_at[c], b.ended))
+        end
+      end else begin
+        for (int n = 0; n < 4000 && nco_req_at[c] == 0; n++) @(posedge clk);
+        `CHECK(nco_req_at[c] != 0, "no start request")
+        if (b.okay) begin
+          `CHECK(nco_req_at[c] > b.ended, $sformatf(
+                 "start requested in cycle %0d, burst ended in cycle %0d", nco_req_at[c], b.ended))
+        end
+        command(c, OP_RELEASE, release_tag);
+        expect_cpl(c, tag, op, CPL_SUPERSEDED, RSN_NONE);
+        expect_cpl(c, release_tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+      end
+      expect_state(c, ST_IDLE);
+
+      `CHECK(b.okay == (taken_at <= cmd_at + 2), $sformatf(
+             "burst taken %0d cycles after the CMD write answered %s", longint'(taken_at - cmd_at),
+             b.okay ? "OKAY" : "SLVERR"))
+      if (b.okay) okay++;
+      else refused++;
+      if (b.okay && b.ended >= cmd_at) waited++;
+    end
+    acq_outcome = 0;
+    $display("%0d bursts written, %0d refused, %0d waited for", okay, refused, waited);
+    `CHECK(okay > 0 && refused > 0 && waited > 0, "a side of the rule was never reached")
+  endtask
+
+  // CMD WITH PARTIAL STROBES
+  // Such a write answers SLVERR and queues nothing, even to a full queue.
+  task automatic test_cmd_strobes();
+    int c = 12;
+    int tag;
+    int tags[4];
+    int statuses;
+    logic [1:0] resp;
+    logic [31:0] count;
+    logic [31:0] v;
+
+    wr('h020, '1);
+    wr('h028, '1);
+    rd(base(c) + R_CPL_COUNT, count);
+    statuses = record_count(REC_STATUS, c);
+    for (int strb = 0; strb < 15; strb++) begin
+      tag = tag_next[c];
+      tag_next[c] = (tag_next[c] + 1) % 256;
+      write_reg(base(c) + R_CMD, 32'(OP_RELEASE) | 32'(tag << 8), resp, 4'(strb));
+      `CHECK(resp == 2'b10, $sformatf("CMD with strobes %b answered %0d", 4'(strb), resp))
+      rd(base(c) + R_STATE, v);
+      `CHECK(v[7:4] == 0, $sformatf("STATE 0x%0h after a CMD with strobes %b", v, 4'(strb)))
+    end
+    wait_cycles(200);
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count, "completion of a CMD with partial strobes")
+    `CHECK(record_count(REC_STATUS, c) == statuses, "status record of a CMD with partial strobes")
+    rd('h020, v);
+    `CHECK(v[0] == 0 && v[2] == 0, $sformatf("IRQ_STATUS 0x%0h", v))
+
+    // all four strobes make a command
+    command(c, OP_RELEASE, tag);
+    expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count + 1, "CPL_COUNT after a whole CMD write")
+
+    // a full queue is not reported for a partial write
+    busy_request[c] = 1'b1;
+    wait_cycles(4);
+    foreach (tags[n]) command(c, OP_RELEASE, tags[n]);
+    tag = tag_next[c];
+    tag_next[c] = (tag_next[c] + 1) % 256;
+    write_reg(base(c) + R_CMD, 32'(OP_RELEASE) | 32'(tag << 8), resp, 4'b0111);
+    `CHECK(resp == 2'b10, "partial CMD to a full queue accepted")
+    rd(base(c) + R_STATE, v);
+    `CHECK(v[6:4] == 4 && !v[18], $sformatf("STATE 0x%0h after a partial CMD to a full queue", v))
+    rd('h028, v);
+    `CHECK(!v[1], "queue-full sticky set by a partial CMD")
+    busy_request[c] = 1'b0;
+    foreach (tags[n]) expect_cpl(c, tags[n], OP_RELEASE, CPL_DONE, RSN_NONE);
+    wait_cycles(100);
+    `CHECK(find_status(c, tag) == -1, "partial CMD completed")
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count + 5, "CPL_COUNT after the full queue")
   endtask
 
   // SEQUENCE
@@ -1789,6 +2128,8 @@ module tb;
 
     // the time carries into the upper word early in this run
     if (scenario == "time_capture") time_now = 64'h0000_0003_FFFF_FE00;
+    // and wraps in this one
+    if (scenario == "handoff_late") time_now = 64'hFFFF_FFFF_FFFF_E000;
     repeat (5) @(posedge clk);
     #1;
     rst_n = 1;
@@ -1799,6 +2140,9 @@ module tb;
       "time_capture":        test_time_capture();
       "event_drops":         test_event_drops();
       "cancel_meets_commit": test_cancel_meets_commit();
+      "handoff_late":        test_handoff_late();
+      "code_gate":           test_code_gate();
+      "cmd_strobes":         test_cmd_strobes();
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);
