@@ -154,8 +154,7 @@ Review of the timing closure
 The changes made to meet the clock (registered reset in every unit, outputs from flops, RAM macros,
 deeper pipelines in the loop processor, control evaluator, acquisition search, NCO answers and chip
 windows, and the new lock detector) were reviewed the same way, from the requirements and the
-documents only. Most findings are open in this release, and each open row is also a known issue in
-the README.
+documents only. Each row still open in this release is also a known issue in the README.
 
 .. list-table::
    :header-rows: 1
@@ -177,8 +176,11 @@ the README.
        the stream held off the wait has no bound. The outcome of a handoff whose start sample has
        passed is not specified.
      - high
-     - Open. A longer handoff lead or a defined late-handoff rejection is needed.
-     - none yet
+     - Fixed. Control hands off only when ``time_at`` lies 64 to 2^32 samples ahead of the time at
+       which it takes the result, counted modulo 2^64. Otherwise the acquire fails as handoff late
+       (reason 8) with the channel IDLE and nothing armed (interface specification, Commands).
+     - ``test-ctl-handoff-late`` (both sides of each limit, across the time wrap, a result held
+       by the evaluator)
    * - The handshake outputs are gated by the raw ``rst_n`` so that no transfer completes at E0, which
        leaves a path from the ``rst_n`` port to eleven output ports. That path must fit the input and
        output budgets at both corners, and the acquisition engine's layout misses hold on it.
@@ -190,12 +192,15 @@ the README.
        on the same idle channel has begun is neither made to wait for nor refused, so the channel can
        start on a half-loaded code.
      - medium
-     - Open. The channel's code-write gate must close when its evaluation starts.
-     - none yet
+     - Fixed. The gate closes in the cycle in which the evaluation begins and stays closed while
+       the evaluator serves the channel. The window was an acquire waiting for the engine, which
+       had left its queue and was not yet in flight (interface specification, Where requests meet).
+     - ``test-ctl-code-gate``, the control checker's assertions on the gate
    * - A ``CMD`` write with only some byte strobes set has no specified outcome.
      - low
-     - Open. The specification must say whether unstrobed bytes read as zero or the write is ignored.
-     - none yet
+     - Fixed. Such a write answers SLVERR and queues no command (interface specification, Channel
+       pages).
+     - ``test-ctl-cmd-strobes``
    * - The longest acquisition search was stated as under 3.5 x 10^8 cycles, while eight steps of 256
        passes plus the captures come to 3.52 x 10^8.
      - low

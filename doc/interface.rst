@@ -317,6 +317,10 @@ shadow register never changes a running channel until the next command. Staging 
 into the command queue when ``CMD`` is written, so software may rewrite them as soon as the ``CMD``
 write has completed.
 
+A ``CMD`` write must set all four byte strobes. A ``CMD`` write with any strobe clear answers SLVERR
+and has no effect. It queues no command, so it gets no completion, no status record and no count in
+``CPL_COUNT``, and it sets no queue-full flag even when the queue is full.
+
 .. list-table::
    :header-rows: 1
 
@@ -545,7 +549,8 @@ Legality and effect
      - failed
    * - acquire
      - the handoff start took effect on its start sample
-     - no detection (reason 4), channel IDLE
+     - no detection (reason 4), channel IDLE; handoff late (reason 8), channel IDLE and nothing
+       armed
    * - track-joint, track-E5a, track-E5b
      - the loop processor reports lock for the command's generation, channel TRACKING
      - no lock within ``PULL_IN`` dumps (reason 5), channel released to IDLE; an armed start
@@ -557,14 +562,14 @@ Legality and effect
      - the channel has stopped
      -
 
-A completion is one of done (0), rejected (1), superseded (2) and failed (3), with a reason: none (0),
-illegal in this state (1), reserved field set (2), parameter out of range (3), no detection (4),
-loss of lock (5), no acquisition engine (6), time load (7). Every command gets exactly one
-completion, which updates ``LAST_STATUS`` and ``CPL_COUNT``, sets the completion interrupt bit and
-sends a status record. Status records are never dropped: the channel waits for space in the output
-FIFO instead. A rejection therefore completes within the evaluation bound plus the time the stream
-takes to accept the records ahead of it. A lone command on an otherwise quiet block is rejected within
-64 cycles.
+A completion is one of done (0), rejected (1), superseded (2) and failed (3), with a reason: none
+(0), illegal in this state (1), reserved field set (2), parameter out of range (3), no detection
+(4), loss of lock (5), no acquisition engine (6), time load (7), handoff late (8). Every command
+gets exactly one completion, which updates ``LAST_STATUS`` and ``CPL_COUNT``, sets the completion
+interrupt bit and sends a status record. Status records are never dropped: the channel waits for
+space in the output FIFO instead. A rejection therefore completes within the evaluation bound plus
+the time the stream takes to accept the records ahead of it. A lone command on an otherwise quiet
+block is rejected within 64 cycles.
 
 A few further rules complete the command behaviour.
 
@@ -575,6 +580,13 @@ A few further rules complete the command behaviour.
   the bound that Loop processor arithmetic, section Lock detectors and C/N0, gives for 35 dB-Hz, so
   a smaller ``PULL_IN`` can release a channel that tracks correctly.
 * A handoff start takes the shadow settings as they stand when the acquisition result arrives.
+* A result that detects is handed off only when ``time_at - now``, taken modulo 2^64, is from 64 to
+  2^32 samples, now being the time of the next sample to issue in the cycle in which control takes
+  the result. This is the window of a start sample, so a handoff sample that has passed never
+  counts as ahead, also across a wrap of the receiver time. Otherwise the acquire fails as handoff
+  late (reason 8), the channel returns to IDLE, nothing is armed in the NCO unit, and the
+  acquisition record is sent as for any other result. A result that waits long for the evaluator,
+  for example behind many commands or with the output stream held off, ends this way.
 * A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 
 Parameter classes
@@ -673,8 +685,15 @@ Where requests meet
      - the evaluation takes the value as it stands in its cycle; a write accepted in the same cycle is
        taken by the next command
    * - code write burst and command evaluation on one channel
-     - a burst accepted before evaluation starts completes first, and the command waits for it; a
-       burst whose address is accepted after the channel left IDLE answers SLVERR with no write
+     - Every burst is either written whole and answered OKAY, or answered SLVERR with no beat
+       written. A burst whose address is accepted no later than two cycles after the cycle in which
+       the ``CMD`` write was accepted is written, if the channel was IDLE with no other command
+       queued, under evaluation or in flight. The command then takes effect only after that burst
+       has completed, so the started channel or search uses the code as the burst left it. A burst
+       whose address is accepted later answers SLVERR until the command has completed and the
+       channel is IDLE again.
+   * - acquisition result and a handoff sample that is near or has passed
+     - the acquire fails as handoff late (reason 8) and the channel returns to IDLE
    * - AXI4 read and write on one code word
      - each beat is atomic; the order between a read and a write that overlap in time is free
    * - AXI4-Lite read and write on one register in one cycle
@@ -718,10 +737,10 @@ writes them as bit arrays over the AXI4 slave, where bit n of a code is chip n a
 Codes are numbered 0 E5a-I, 1 E5a-Q, 2 E5b-I and 3 E5b-Q. Bursts must be INCR with a size of 8 bytes
 and up to 256 beats and may not cross a 2 KiB boundary. A burst of another type or size, one that
 crosses a boundary, or one that touches an address outside the map or a channel beyond the build
-answers SLVERR on every beat (reads return 0) and has no effect. A write burst into a channel that is
-not IDLE answers SLVERR with no write. Write strobes are honoured per byte. Reads are allowed at any
-time. Responses keep the order of the requests and echo their IDs. Write and read bursts proceed
-independently.
+answers SLVERR on every beat (reads return 0) and has no effect. A write burst into a channel that
+is not IDLE, or that has a command queued or under evaluation, answers SLVERR with no write. Write
+strobes are honoured per byte. Reads are allowed at any time. Responses keep the order of the
+requests and echo their IDs. Write and read bursts proceed independently.
 
 Records
 -------
