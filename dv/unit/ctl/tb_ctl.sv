@@ -1916,7 +1916,7 @@ module tb;
     `CHECK(v == count, $sformatf("CPL_COUNT %0d, expected %0d", v, count))
   endtask
 
-  task automatic test_handoff_late();
+  task automatic test_handoff_leads();
     int c = 14;
     int other = 15;
     int tag;
@@ -1936,14 +1936,6 @@ module tb;
       acquire_and_check(c, due[n]);
     end
 
-    // across the wrap of the receiver time: ahead, then passed
-    while (time_now < 64'hFFFF_FFFF_FFFF_FF00) @(posedge clk);
-    acq_lead = 64'd1000;
-    acquire_and_check(c, 1'b1);
-    while (time_now >= 64'h8000_0000_0000_0000) @(posedge clk);
-    acq_lead = -64'sd4000;
-    acquire_and_check(c, 1'b0);
-    `CHECK(take_time_at > take_now, "the passed sample did not lie across the wrap")
 
     // The result carries a lead of 256 samples when sent and waits for the evaluator, which is
     // held by an NCO request of another channel that is not taken.
@@ -1975,17 +1967,36 @@ module tb;
     acq_time_mode = 0;
   endtask
 
+  // the receiver time wraps during this one, so its scenario starts near the wrap
+  task automatic test_handoff_late();
+    int c = 14;
+
+    test_handoff_leads();
+
+    // across the wrap: ahead, then passed
+    stage_start(c);
+    acq_time_mode = 1;
+    while (time_now < 64'hFFFF_FFFF_FFFF_FF00) @(posedge clk);
+    acq_lead = 64'd1000;
+    acquire_and_check(c, 1'b1);
+    while (time_now >= 64'h8000_0000_0000_0000) @(posedge clk);
+    acq_lead = -64'sd4000;
+    acquire_and_check(c, 1'b0);
+    `CHECK(take_time_at > take_now, "the passed sample did not lie across the wrap")
+    acq_time_mode = 0;
+  endtask
+
   // CODE WRITE AGAINST EVALUATION
   // A burst either writes the whole code before the command takes effect, which waits for it, or is
   // refused. One accepted up to two cycles after the CMD write is written, a later one is refused.
-  task automatic test_code_gate();
+  task automatic test_code_gate(int rounds = 48);
     int c = 9;
     int okay = 0;
     int refused = 0;
     int waited = 0;
 
     acq_outcome = 1;
-    for (int k = 0; k < 48; k++) begin
+    for (int k = 0; k < rounds; k++) begin
       int op;
       int tag;
       int release_tag;
@@ -2173,6 +2184,10 @@ module tb;
     test_acquisition();
     $display("queue full");
     test_queue_full();
+    $display("late handoff, code gate and CMD strobes");
+    if (ACQ) test_handoff_leads();
+    test_code_gate(24);
+    test_cmd_strobes();
     $display("records");
     test_records();
     check_unique();
