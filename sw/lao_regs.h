@@ -163,7 +163,8 @@ enum lao_reason {
   LAO_RSN_NO_DETECTION = 4,
   LAO_RSN_LOSS_OF_LOCK = 5,
   LAO_RSN_NO_ACQ = 6,
-  LAO_RSN_TIME_LOAD = 7
+  LAO_RSN_TIME_LOAD = 7,
+  LAO_RSN_HANDOFF_LATE = 8
 };
 
 enum lao_record {
