@@ -2,6 +2,7 @@ REVIEW_TESTS := top-review-side-narrow top-review-align top-review-sync top-revi
                 top-review-sync-range top-review-cycles top-review-meas-pair top-review-mode-doppler \
                 top-review-drift top-review-rates top-review-handoff-release top-review-acq-cancel \
                 top-review-cancel top-review-slew
+REVIEW_TESTS += top-review-handoff-late top-review-cmd-strobe
 TESTS += $(REVIEW_TESTS)
 
 # These tests are built into the top harness of dv/tests/test.mk and run like its tests. The
@@ -28,6 +29,7 @@ $(foreach t,$(REVIEW_TESTS),$(eval $(call review_test,$(t))))
 # about five times faster than the default build.
 REVIEW_ONE_TESTS := top-review-drift-4 top-review-drift-30 top-review-rates-20 top-review-rates-41 \
                     top-review-rates-80 top-review-rates-82
+REVIEW_ONE_TESTS += top-review-code-eval
 TESTS += $(REVIEW_ONE_TESTS)
 
 REVIEW_ONE_DIR := $(BUILD)/top-tb-review-one_engine

@@ -1,0 +1,627 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <functional>
+#include <vector>
+
+#include "lao_siggen.h"
+#include "lao_test_model.h"
+
+using tb::AcqRecord;
+using tb::Bench;
+using tb::Expect;
+
+namespace {
+
+using tests::dumps_of;
+using tests::kTwo32;
+
+constexpr unsigned kReasonHandoffLate = 8;
+constexpr uint64_t kStartLead = 64;  // samples
+
+// HELPERS
+
+void fresh_start(Bench& bench) {
+  bench.reset(4);
+  bench.run(4);
+  tests::check_build(bench);
+  bench.samples.sent = 0;
+}
+
+uint32_t state_word(Bench& bench, unsigned chan) { return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE); }
+
+uint32_t rate_for(uint32_t code_len, unsigned epochs, unsigned samples) {
+  return static_cast<uint32_t>((uint64_t(epochs) * code_len << 32) / samples);
+}
+
+void attach(Bench& bench, lao::Model* model, lao::SignalGenerator* generator) {
+  bench.samples.source = [generator, &bench](int8_t& i, int8_t& q) {
+    if (generator) {
+      const lao::IqSample sample = generator->next();
+      i = sample.i;
+      q = sample.q;
+    } else {
+      i = static_cast<int8_t>(static_cast<int>(bench.rng() % 61) - 30);
+      q = static_cast<int8_t>(static_cast<int>(bench.rng() % 61) - 30);
+    }
+  };
+  if (model) {
+    bench.samples.on_sample = [model](int8_t i, int8_t q, bool mark) { model->sample(i, q, mark); };
+  } else {
+    bench.samples.on_sample = nullptr;
+  }
+}
+
+void detach(Bench& bench) {
+  bench.samples.spacing = 0;
+  bench.samples.source = nullptr;
+  bench.samples.on_sample = nullptr;
+  bench.samples.strobe_samples.clear();
+}
+
+void run_samples(Bench& bench, uint64_t count) {
+  if (bench.samples.sent >= count) return;
+  const uint64_t limit = (count - bench.samples.sent) * 6 + 2000;
+  bench.samples.spacing = 3;
+  bench.wait_for([&] { return bench.samples.sent >= count; }, limit, "samples");
+  bench.samples.spacing = 0;
+  bench.run(30);
+}
+
+struct Search {
+  unsigned bins = 1;
+  unsigned steps = 1;
+  unsigned stages = 2;
+  uint32_t word() const { return ((bins - 1) << 8) | ((steps - 1) << 20) | (stages << 24); }
+};
+
+// staging registers of an aided search on the E5a pilot, mode joint after the handoff
+void stage_search(Bench& bench, unsigned chan, const Search& search, uint32_t code_len, const uint8_t sec_len[4],
+                  int32_t carr_freq, uint32_t code_rate, int32_t bin_step, uint32_t start_chip,
+                  const uint8_t sec_phase[4], bool sec_valid) {
+  const uint32_t base = LAO_CH_BASE(chan);
+  bench.write_ok(base + LAO_CH_CODE_LEN, code_len);
+  bench.write_ok(base + LAO_CH_SEC_LEN, LAO_SEC_LEN(sec_len[0], sec_len[1], sec_len[2], sec_len[3]));
+  bench.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(carr_freq));
+  bench.write_ok(base + LAO_CH_ST_CARR_PHASE, 0);
+  bench.write_ok(base + LAO_CH_ST_CODE_RATE, code_rate);
+  bench.write_ok(base + LAO_CH_ST_ACQ_SEARCH, search.word());
+  bench.write_ok(base + LAO_CH_ST_ACQ_START, start_chip);
+  bench.write_ok(base + LAO_CH_ST_ACQ_BIN, static_cast<uint32_t>(bin_step));
+  bench.write_ok(base + LAO_CH_ST_ACQ_TEST, 0x20);
+  bench.write_ok(base + LAO_CH_ST_SEC_PHASE,
+                 LAO_SEC_PHASE(sec_phase[0], sec_phase[1], sec_phase[2], sec_phase[3]));
+  bench.write_ok(base + LAO_CH_ST_FLAGS, sec_valid ? LAO_ST_FLAGS_SEC_VALID : 0);
+}
+
+// Keeps every acquisition record besides the usual record checks, and calls `seen` on each.
+void listen(Bench& bench, std::vector<AcqRecord>& results,
+            std::function<void(const AcqRecord&)> seen = nullptr) {
+  bench.sink.on_packet = [&bench, &results, seen](const std::vector<uint64_t>& words, uint64_t at) {
+    const unsigned chan = LAO_HDR_CHAN(words[0]) & 31;
+    const size_t before = bench.records.acq[chan].size();
+    bench.records.on_packet(words, at);
+    const auto& kept = bench.records.acq[chan];
+    if (kept.size() > before) {
+      results.push_back(kept.back());
+      if (seen) seen(kept.back());
+    }
+  };
+}
+
+void stop_listening(Bench& bench) {
+  bench.sink.on_packet = [&bench](const std::vector<uint64_t>& words, uint64_t at) {
+    bench.records.on_packet(words, at);
+  };
+}
+
+// LATE ACQUISITION HANDOFF
+// A detection on channel 14 is handed off once with the stream running, and once with the stream held
+// off and the record FIFO kept full by measurement records of every other channel. The held result
+// cannot be evaluated before the stream drains, which is well past the handoff sample less the start
+// lead, so the acquire must fail as handoff late and leave the channel IDLE. The acquisition record is
+// still sent in both cases and must match the acquisition model.
+
+constexpr double kSampleRate = 120e6;
+constexpr uint32_t kAcqCodeLen = 1022;
+constexpr int32_t kBinStep = 116499;
+constexpr unsigned kHandoffChan = 14;
+
+struct HandoffSetup {
+  lao::ChannelCodes codes;
+  lao::SignalConfig config;
+  lao::ChannelSettings settings;  // shadow settings of the start, phase from the handoff
+};
+
+HandoffSetup handoff_setup() {
+  HandoffSetup setup;
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  setup.codes = lao::make_channel_codes(0x4A4D, kAcqCodeLen, sec_len);
+  setup.config.sample_rate = kSampleRate;
+  setup.config.doppler = -7000.0;
+  setup.config.code_phase = 77.7;
+  setup.config.cn0 = 60.0;
+  setup.config.gain = 5.0;
+  setup.config.seed = 505;
+  lao::ChannelSettings& s = setup.settings;
+  tests::open_loop(s);
+  s.code_len = kAcqCodeLen;
+  for (unsigned k = 0; k < 4; ++k) s.sec_len[k] = sec_len[k];
+  s.n_int = 1;
+  s.n_ext = 1;
+  s.data_en = false;
+  s.sec_valid = false;
+  s.pull_in = 0;
+  s.mode = 0;
+  return setup;
+}
+
+// Stages the shadow settings and the search, aided on the signal's true phase and Doppler.
+void stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGenerator& generator) {
+  tests::write_settings(bench, kHandoffChan, setup.settings);
+  const uint64_t at = bench.samples.sent + 100;
+  const lao::NcoStart truth = generator.nco_start(at);
+  Search search;
+  search.bins = 3;
+  const double window = 256.0 * 4 * truth.code_rate / kTwo32;
+  double first = truth.code_chip + truth.code_frac / kTwo32 - window / 2.0;
+  int shift = 0;
+  if (first < 0) {
+    first += kAcqCodeLen;
+    shift = -1;
+  }
+  uint8_t sec_phase[4];
+  for (unsigned k = 0; k < 4; ++k) {
+    const unsigned length = setup.settings.sec_len[k];
+    sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + length) % length);
+  }
+  stage_search(bench, kHandoffChan, search, kAcqCodeLen, setup.settings.sec_len, truth.carr_freq,
+               truth.code_rate, kBinStep, static_cast<uint32_t>(first), sec_phase, true);
+}
+
+uint64_t handoff_on_time(Bench& bench) {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
+  model.set_intake(0, 2, 12);
+  const HandoffSetup setup = handoff_setup();
+  lao::SignalGenerator generator(setup.config, setup.codes);
+  tests::load_codes(bench, kHandoffChan, setup.codes);
+  model.load_codes(static_cast<int>(kHandoffChan), setup.codes.primary, setup.codes.secondary);
+
+  // the model starts on the record, well before its handoff sample
+  std::vector<AcqRecord> results;
+  bool started = false;
+  listen(bench, results, [&](const AcqRecord& record) {
+    if (record.chan != kHandoffChan || !record.detected || started) return;
+    lao::ChannelSettings s = setup.settings;
+    s.start = record.time_at;
+    s.carr_phase = 0;
+    s.carr_freq = record.carr_freq;
+    s.code_chip = static_cast<uint16_t>(record.chip);
+    s.code_frac = record.frac;
+    s.code_rate = record.code_rate;
+    bench.check(model.samples_issued() < record.time_at,
+                "on-time handoff: record left at sample %llu, after its handoff sample %llu",
+                static_cast<unsigned long long>(model.samples_issued()),
+                static_cast<unsigned long long>(record.time_at));
+    model.start(static_cast<int>(kHandoffChan), s);
+    started = true;
+  });
+  attach(bench, &model, &generator);
+  bench.samples.spacing = 3;
+  bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the command");
+
+  stage_handoff(bench, setup, generator);
+  bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
+  const uint64_t posted = bench.cycle;
+  bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB1, Expect::done());
+  bench.wait_for([&] { return !results.empty(); }, 600000, "the acquisition record");
+  const uint64_t search_cycles = bench.cycle - posted;
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the handoff start");
+
+  // two full dumps after the first aligned epoch
+  if (!results.empty() && results.front().detected) {
+    const uint64_t period =
+        static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(results.front().code_rate, 1)));
+    bench.wait_for([&] { return bench.samples.sent >= results.front().time_at + 3 * period + 100; },
+                   12 * period + 20000, "dumps after the handoff");
+  }
+  detach(bench);
+  bench.run(3000);
+  stop_listening(bench);
+
+  bench.check(results.size() == 1 && results.front().detected && results.front().tag == 0xB1,
+              "on-time handoff: %zu acquisition records, detected %u", results.size(),
+              results.empty() ? 0u : unsigned(results.front().detected));
+  bench.check(bench.acq.compared() == 1 && bench.acq.mismatches() == 0,
+              "on-time handoff: %u acquisition records compared with the model, %u mismatches",
+              bench.acq.compared(), bench.acq.mismatches());
+  const uint32_t last = bench.read(LAO_CH_BASE(kHandoffChan) + LAO_CH_LAST_STATUS);
+  bench.check(LAO_LAST_TAG(last) == 0xB1 && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
+                  LAO_LAST_COMPLETION(last) == LAO_DONE && LAO_LAST_REASON(last) == 0,
+              "on-time handoff: LAST_STATUS 0x%05x, expected acquire 0xB1 done", last);
+  const unsigned state = LAO_STATE_STATE(state_word(bench, kHandoffChan));
+  bench.check(state == LAO_PULL_IN, "on-time handoff: channel state %u, expected PULL_IN", state);
+  const auto expected = dumps_of(model.take_dumps(), kHandoffChan);
+  bench.check(expected.size() >= 2, "on-time handoff: the model gave only %zu dumps", expected.size());
+  const unsigned compared = tests::compare_dumps(bench, kHandoffChan, expected);
+  bench.note("on-time handoff: search took %llu cycles, %u dumps compared",
+             static_cast<unsigned long long>(search_cycles), compared);
+  tests::drain_commands(bench, 0xEE);
+  return search_cycles;
+}
+
+void handoff_late(Bench& bench, uint64_t search_cycles) {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  const HandoffSetup setup = handoff_setup();
+  lao::SignalGenerator generator(setup.config, setup.codes);
+  tests::load_codes(bench, kHandoffChan, setup.codes);
+  std::vector<AcqRecord> results;
+  listen(bench, results);
+  attach(bench, nullptr, &generator);
+  const unsigned compared = bench.acq.compared();
+  const unsigned mismatches = bench.acq.mismatches();
+
+  // every other channel runs open loop and sends measurement records
+  lao::ChannelSettings filler;
+  tests::open_loop(filler);
+  filler.code_len = 65;
+  filler.sec_valid = false;
+  filler.n_int = 1;
+  filler.code_rate = rate_for(65, 1, 4200);
+  filler.start = 600;
+  std::vector<unsigned> fillers;
+  for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
+    if (chan == kHandoffChan) continue;
+    tests::write_settings(bench, chan, filler);
+    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
+    bench.command(chan, LAO_OP_TRACK_JOINT, 0x40, Expect::accepted());
+    fillers.push_back(chan);
+  }
+  bench.samples.spacing = 3;
+  bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the command");
+
+  stage_handoff(bench, setup, generator);
+  bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+  const uint64_t posted = bench.cycle;
+  bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB2, Expect::failed(kReasonHandoffLate));
+  bench.wait_for([&] { return LAO_STATE_STATE(state_word(bench, kHandoffChan)) == LAO_ACQUIRING; }, 4000,
+                 "channel ACQUIRING");
+
+  // hold the stream off and keep the FIFO full with measurement records
+  const uint64_t saved_stall = bench.stall_limit;
+  bench.stall_limit = 100000000;
+  bench.sink.ready_probability = 0.0;
+  const uint64_t hold_from = bench.samples.sent;
+  const uint64_t hold_samples = search_cycles / 3 + 40000;
+  for (uint64_t at = hold_from + 50; at < hold_from + hold_samples; at += 1100) bench.samples.strobe_samples.insert(at);
+  const uint64_t search_end = posted + search_cycles / 2;
+  bool searched = false;
+  while (bench.cycle < posted + 3 * search_cycles + 200000) {
+    bench.run(1000);
+    if (bench.cycle > search_end && (bench.read(LAO_ACQ_STATUS) & 1) == 0) {
+      searched = true;
+      break;
+    }
+  }
+  bench.check(searched, "late handoff: the search was still busy long after the on-time one had ended");
+  const uint64_t result_sample = bench.samples.sent;
+  bench.wait_for([&] { return bench.samples.sent >= result_sample + 1500; }, 20000, "samples past the result");
+  const uint32_t dropped = bench.read(LAO_DROP_MEAS);
+  bench.check(dropped > 0, "late handoff: no measurement record dropped, so the FIFO never filled");
+  bench.check(results.empty(), "late handoff: acquisition record sent with the stream held");
+  const uint64_t released_at = bench.samples.sent;
+  bench.samples.strobe_samples.clear();
+  bench.sink.ready_probability = 1.0;
+
+  bench.wait_for([&] { return !results.empty(); }, 200000, "the acquisition record");
+  bench.wait_for([&] { return bench.records.pending(kHandoffChan) == 0; }, 200000, "the acquire completion");
+  bench.stall_limit = saved_stall;
+  bench.check(results.size() == 1, "late handoff: %zu acquisition records, expected 1", results.size());
+  if (!results.empty()) {
+    const AcqRecord& record = results.front();
+    bench.check(record.detected && record.tag == 0xB2, "late handoff: record detected %u tag 0x%02x",
+                record.detected, record.tag);
+    bench.note("late handoff: handoff sample %llu, stream released at sample %llu, %u measurements dropped",
+               static_cast<unsigned long long>(record.time_at), static_cast<unsigned long long>(released_at),
+               dropped);
+    bench.check(released_at + kStartLead > record.time_at,
+                "late handoff: stream released at sample %llu, handoff at %llu is not late", 
+                static_cast<unsigned long long>(released_at), static_cast<unsigned long long>(record.time_at));
+    // a channel started by the handoff would have dumped within two code periods
+    const uint64_t period = static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(record.code_rate, 1)));
+    const uint64_t until = std::max(record.time_at, bench.samples.sent) + 3 * period;
+    bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "samples past the handoff");
+  }
+  detach(bench);
+  bench.run(3000);
+  stop_listening(bench);
+
+  bench.check(bench.acq.compared() == compared + 1 && bench.acq.mismatches() == mismatches,
+              "late handoff: %u acquisition records compared with the model, %u mismatches",
+              bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+  const auto& status = bench.records.status[kHandoffChan];
+  bench.check(status.size() == 1 && status.back().tag == 0xB2 && status.back().completion == LAO_FAILED &&
+                  status.back().reason == kReasonHandoffLate,
+              "late handoff: %zu status records, last completion %d reason %d, expected failed (3) reason %u",
+              status.size(), status.empty() ? -1 : status.back().completion,
+              status.empty() ? -1 : status.back().reason, kReasonHandoffLate);
+  const uint32_t last = bench.read(LAO_CH_BASE(kHandoffChan) + LAO_CH_LAST_STATUS);
+  bench.check(LAO_LAST_TAG(last) == 0xB2 && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
+                  LAO_LAST_COMPLETION(last) == LAO_FAILED && LAO_LAST_REASON(last) == kReasonHandoffLate,
+              "late handoff: LAST_STATUS 0x%05x, expected acquire 0xB2 failed reason %u", last, kReasonHandoffLate);
+  const uint32_t state = state_word(bench, kHandoffChan);
+  bench.check(LAO_STATE_STATE(state) == LAO_IDLE && !(state & LAO_STATE_IN_FLIGHT),
+              "late handoff: STATE 0x%05x, expected IDLE with no command in flight", state);
+  bench.check(bench.records.dumps[kHandoffChan].empty(), "late handoff: channel %u sent %zu dumps", kHandoffChan,
+              bench.records.dumps[kHandoffChan].size());
+  bench.check(bench.read(LAO_DROP_ACQ) == 0, "late handoff: DROP_ACQ %u", bench.read(LAO_DROP_ACQ));
+  tests::drain_commands(bench, 0xEE);
+}
+
+LAO_TEST(review_handoff_late, "top-review-handoff-late") {
+  const uint64_t search_cycles = handoff_on_time(bench);
+  handoff_late(bench, search_cycles);
+}
+
+// CODE WRITE AGAINST COMMAND EVALUATION
+// One IDLE channel gets a start command and a code burst into its pilot code at a swept cycle offset
+// between the CMD write and the burst's AW handshake. Every burst must be answered OKAY and be read
+// back whole, or answered SLVERR and leave the old code whole. A track-joint start must then dump
+// exactly as the model does on the code read back. An acquire on noise must give the acquisition
+// record that the model computes on that code. Offsets below 0 put the burst before the command
+// could be evaluated, and offsets of 32 and more after the lone command's evaluation bound.
+
+constexpr unsigned kEvalChan = 1;
+constexpr unsigned kEvalCode = 1;  // E5a-Q, the pilot the search reads
+constexpr int kOkayBefore = 0;
+constexpr int kSlverrFrom = 32;
+
+struct EvalTrial {
+  unsigned opcode;
+  int target;     // cycles from posting the CMD write to posting the burst
+  unsigned beats;
+};
+
+struct EvalOutcome {
+  int offset = 0;  // AW handshake less CMD acceptance, cycles
+  uint8_t bresp = 0;
+};
+
+std::vector<uint64_t> read_code(Bench& bench, unsigned beats) {
+  auto burst = bench.axi.post_read(LAO_CODE_ADDR(kEvalChan, kEvalCode, 0), beats, 3);
+  bench.wait_burst(burst);
+  bool okay = true;
+  for (const auto resp : burst->rresp) okay = okay && resp == 0;
+  bench.check(okay && burst->rdata.size() == beats, "code read-back answered an error");
+  return burst->rdata;
+}
+
+// Posts the CMD write and the burst `target` cycles apart and returns when both are answered.
+EvalOutcome race(Bench& bench, unsigned opcode, uint8_t tag, const Expect& expect, int target,
+                 const std::vector<uint64_t>& data) {
+  tb::AxilOpPtr op;
+  tb::AxiBurstPtr burst;
+  const auto post_burst = [&] {
+    bench.axi.zero_gap_next = true;
+    burst = bench.axi.post_write(LAO_CODE_ADDR(kEvalChan, kEvalCode, 0), data, {}, 7);
+  };
+  if (target < 0) {
+    post_burst();
+    bench.run(static_cast<uint64_t>(-target));
+  }
+  bench.axil.zero_gap_next = true;
+  op = bench.post_command(kEvalChan, opcode, tag, expect);
+  if (target >= 0) {
+    bench.run(static_cast<uint64_t>(target));
+    post_burst();
+  }
+  bench.wait_op(op);
+  bench.wait_burst(burst);
+  EvalOutcome outcome;
+  outcome.offset = static_cast<int>(int64_t(burst->aw_cycle) - int64_t(op->accept_cycle));
+  outcome.bresp = burst->bresp;
+  bench.check(op->resp == 0, "CMD write answered %u", op->resp);
+  return outcome;
+}
+
+// Checks the response and the read-back, updates `code` to what the channel holds and returns false
+// on a broken rule.
+bool check_burst(Bench& bench, const EvalTrial& trial, const EvalOutcome& outcome,
+                 const std::vector<uint64_t>& data, std::vector<uint64_t>& code, bool& okay_seen,
+                 bool& slverr_seen) {
+  const char* op_name = trial.opcode == LAO_OP_ACQUIRE ? "acquire" : "track-joint";
+  const std::vector<uint64_t> readback = read_code(bench, static_cast<unsigned>(code.size()));
+  std::vector<uint64_t> updated = code;
+  std::copy(data.begin(), data.end(), updated.begin());
+  bool good = true;
+  if (outcome.bresp == 0) {
+    okay_seen = true;
+    good = readback == updated;
+    bench.check(good, "code write rule: %s, burst of %u beats at offset %d answered OKAY but the read-back "
+                "is not the new code", op_name, trial.beats, outcome.offset);
+    code = updated;
+  } else if (outcome.bresp == 2) {
+    slverr_seen = true;
+    good = readback == code;
+    bench.check(good, "code write rule: %s, burst of %u beats at offset %d answered SLVERR but the code "
+                "changed", op_name, trial.beats, outcome.offset);
+  } else {
+    good = false;
+    bench.check(false, "code write rule: %s, burst at offset %d answered %u", op_name, outcome.offset,
+                outcome.bresp);
+  }
+  if (readback != code) code = readback;
+  if (outcome.offset < kOkayBefore) {
+    bench.check(outcome.bresp == 0, "code write rule: %s, burst of %u beats accepted %d cycles before the "
+                "CMD write answered %u", op_name, trial.beats, -outcome.offset, outcome.bresp);
+  }
+  if (outcome.offset >= kSlverrFrom) {
+    bench.check(outcome.bresp == 2, "code write rule: %s, burst of %u beats accepted %d cycles after the "
+                "CMD write, past the evaluation bound, answered %u", op_name, trial.beats, outcome.offset,
+                outcome.bresp);
+  }
+  return good;
+}
+
+LAO_TEST(review_code_eval, "top-review-code-eval") {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
+  model.set_intake(0, 2, 12);
+
+  // codes of the longer search length, the start uses their first 256 chips
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  lao::ChannelCodes codes = lao::make_channel_codes(0xC0DE, kAcqCodeLen, sec_len);
+  tests::load_codes(bench, kEvalChan, codes);
+  const unsigned words = (kAcqCodeLen + 63) / 64;
+  std::vector<uint64_t> code = read_code(bench, words);
+  attach(bench, &model, nullptr);
+
+  lao::ChannelSettings s;
+  tests::open_loop(s);
+  s.code_len = 256;
+  for (unsigned k = 0; k < 4; ++k) s.sec_len[k] = sec_len[k];
+  s.n_int = 1;
+  s.n_ext = 1;
+  s.sec_valid = true;
+  s.code_rate = rate_for(256, 1, 4200);
+  s.carr_freq = 1234567;
+  s.code_chip = 250;
+
+  const uint32_t rate = static_cast<uint32_t>(std::llround(lao::E5_CHIP_RATE / kSampleRate * kTwo32));
+  const uint8_t no_phase[4] = {};
+  Search search;
+
+  std::vector<EvalTrial> trials;
+  const unsigned lengths[3] = {1, 4, 16};
+  for (int target = -8; target <= 40; ++target) {
+    trials.push_back({LAO_OP_TRACK_JOINT, target, lengths[(target + 8) % 3]});
+  }
+  for (int target = -8; target <= 40; target += 8) {
+    trials.push_back({LAO_OP_ACQUIRE, target, target % 16 == 0 ? 16u : 4u});
+  }
+
+  bool okay_seen[2] = {false, false}, slverr_seen[2] = {false, false};
+  int lowest = 1000, highest = -1000;
+  unsigned broken = 0;
+  uint8_t tag = 0;
+  for (const auto& trial : trials) {
+    const bool acquire = trial.opcode == LAO_OP_ACQUIRE;
+    std::vector<uint64_t> data(trial.beats);
+    for (auto& word : data) word = bench.rng();
+    ++tag;
+    EvalOutcome outcome;
+    if (acquire) {
+      stage_search(bench, kEvalChan, search, kAcqCodeLen, sec_len, 0, rate, kBinStep, 10, no_phase, false);
+      const unsigned compared = bench.acq.compared();
+      const unsigned mismatches = bench.acq.mismatches();
+      outcome = race(bench, LAO_OP_ACQUIRE, tag, Expect::accepted(), trial.target, data);
+      if (!check_burst(bench, trial, outcome, data, code, okay_seen[1], slverr_seen[1])) ++broken;
+      bench.samples.spacing = 3;
+      bench.wait_for([&] { return bench.records.pending(kEvalChan) == 0; }, 2000000, "the search");
+      bench.samples.spacing = 0;
+      bench.run(30);
+      bench.check(bench.acq.compared() == compared + 1 && bench.acq.mismatches() == mismatches,
+                  "code write rule: acquire, burst at offset %d answered %u: the acquisition record does not "
+                  "match the model on the code read back", outcome.offset, outcome.bresp);
+      const uint32_t state = state_word(bench, kEvalChan);
+      if (LAO_STATE_STATE(state) != LAO_IDLE) bench.command(kEvalChan, LAO_OP_RELEASE, ++tag, Expect::done());
+    } else {
+      const uint64_t now = model.samples_issued();
+      s.start = now + 100;
+      tests::write_settings(bench, kEvalChan, s);
+      bench.write_ok(LAO_CH_BASE(kEvalChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
+      outcome = race(bench, LAO_OP_TRACK_JOINT, tag, Expect::accepted(), trial.target, data);
+      if (!check_burst(bench, trial, outcome, data, code, okay_seen[0], slverr_seen[0])) ++broken;
+      codes.primary[kEvalCode].assign(kAcqCodeLen, 0);
+      for (unsigned chip = 0; chip < kAcqCodeLen; ++chip) {
+        codes.primary[kEvalCode][chip] = static_cast<uint8_t>((code[chip / 64] >> (chip % 64)) & 1);
+      }
+      model.load_codes(static_cast<int>(kEvalChan), codes.primary, codes.secondary);
+      model.start(static_cast<int>(kEvalChan), s);
+      for (auto& queue : bench.records.dumps) queue.clear();
+      const uint64_t dump_end = s.start + 4200 + 4300;
+      run_samples(bench, dump_end);
+      bench.run(2000);
+      model.release(static_cast<int>(kEvalChan), model.samples_issued());
+      const auto expected = dumps_of(model.take_dumps(), kEvalChan);
+      const unsigned errors = bench.errors();
+      bench.check(!expected.empty(), "the model gave no dump");
+      tests::compare_dumps(bench, kEvalChan, expected);
+      if (bench.errors() != errors) {
+        bench.check(false, "code write rule: track-joint, burst of %u beats at offset %d answered %u: dumps "
+                    "differ from the model on the code read back", trial.beats, outcome.offset, outcome.bresp);
+      }
+      bench.command(kEvalChan, LAO_OP_RELEASE, ++tag, Expect::done());
+      bench.wait_for([&] { return bench.records.pending(kEvalChan) == 0; }, 20000, "the release");
+    }
+    lowest = std::min(lowest, outcome.offset);
+    highest = std::max(highest, outcome.offset);
+    bench.note("%s burst of %u beats at offset %d answered %s", acquire ? "acquire" : "track-joint",
+               trial.beats, outcome.offset, outcome.bresp == 0 ? "OKAY" : "SLVERR");
+  }
+  detach(bench);
+
+  // the sweep must straddle the evaluation
+  bench.check(lowest < kOkayBefore && highest >= kSlverrFrom, "offsets %d to %d do not span the evaluation",
+              lowest, highest);
+  for (unsigned kind = 0; kind < 2; ++kind) {
+    bench.check(okay_seen[kind] && slverr_seen[kind], "%s sweep saw OKAY %u SLVERR %u, expected both",
+                kind ? "acquire" : "track-joint", okay_seen[kind], slverr_seen[kind]);
+  }
+  bench.note("%zu races, %u broke the code write rule", trials.size(), broken);
+  tests::drain_commands(bench, 0xEE);
+}
+
+// CMD WRITE WITH PARTIAL STROBES
+// A CMD write with any byte strobe clear answers SLVERR and queues nothing: no completion, no status
+// record and LAST_STATUS kept. A full write afterwards completes as usual.
+
+LAO_TEST(review_cmd_strobe, "top-review-cmd-strobe") {
+  fresh_start(bench);
+  const unsigned chan = 6;
+  bench.command(chan, LAO_OP_RELEASE, 0x11, Expect::done());
+  bench.wait_for([&] { return bench.records.all_complete(); }, 5000, "the first release");
+
+  const uint32_t words[3] = {LAO_CMD(LAO_OP_RELEASE, 0x5A), LAO_CMD(LAO_OP_TRACK_JOINT, 0x5B),
+                             LAO_CMD(LAO_OP_ACQUIRE, 0x5C)};
+  unsigned tried = 0;
+  for (uint8_t strb = 0; strb < 0xF; ++strb) {
+    for (const uint32_t word : words) {
+      const uint32_t count = bench.read(LAO_CH_BASE(chan) + LAO_CH_CPL_COUNT);
+      const uint32_t last = bench.read(LAO_CH_BASE(chan) + LAO_CH_LAST_STATUS);
+      const size_t records = bench.records.status[chan].size();
+      const uint8_t resp = bench.write(LAO_CH_BASE(chan) + LAO_CH_CMD, word, strb);
+      bench.run(400);
+      const uint32_t state = state_word(bench, chan);
+      const uint32_t count_after = bench.read(LAO_CH_BASE(chan) + LAO_CH_CPL_COUNT);
+      const uint32_t last_after = bench.read(LAO_CH_BASE(chan) + LAO_CH_LAST_STATUS);
+      bench.check(resp == 2, "CMD strobe rule: write 0x%08x with strobes 0x%x answered %u, expected SLVERR", word,
+                  strb, resp);
+      bench.check(count_after == count && last_after == last && bench.records.status[chan].size() == records,
+                  "CMD strobe rule: write 0x%08x with strobes 0x%x gave a completion: CPL_COUNT %u to %u, "
+                  "LAST_STATUS 0x%05x to 0x%05x, %zu status records",
+                  word, strb, count, count_after, last, last_after, bench.records.status[chan].size() - records);
+      bench.check(LAO_STATE_STATE(state) == LAO_IDLE && LAO_STATE_QUEUED(state) == 0 &&
+                      !(state & LAO_STATE_IN_FLIGHT),
+                  "CMD strobe rule: write 0x%08x with strobes 0x%x left STATE 0x%05x", word, strb, state);
+      ++tried;
+    }
+  }
+
+  // a full write afterwards
+  const uint32_t count = bench.read(LAO_CH_BASE(chan) + LAO_CH_CPL_COUNT);
+  bench.command(chan, LAO_OP_RELEASE, 0x22, Expect::done());
+  bench.wait_for([&] { return bench.records.all_complete(); }, 5000, "the full release");
+  const uint32_t last = bench.read(LAO_CH_BASE(chan) + LAO_CH_LAST_STATUS);
+  bench.check(bench.read(LAO_CH_BASE(chan) + LAO_CH_CPL_COUNT) == count + 1 && LAO_LAST_TAG(last) == 0x22 &&
+                  LAO_LAST_OPCODE(last) == LAO_OP_RELEASE && LAO_LAST_COMPLETION(last) == LAO_DONE,
+              "CMD strobe rule: full release after the partial writes, LAST_STATUS 0x%05x", last);
+  bench.note("%u partial CMD writes", tried);
+  bench.records.check_all_complete();
+}
+
+}  // namespace
