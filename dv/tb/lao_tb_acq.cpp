@@ -270,7 +270,10 @@ void AcqScoreboard::on_result(unsigned chan, uint8_t tag) {
   }
   Answer answer;
   answer.model = std::make_shared<lao::AcqModel>(found->request, bench_.build.channels());
-  answer.model->set_codes(found->codes);
+  // Codes are taken again at the result. A burst accepted before the acquire was evaluated must be
+  // in the code the search reads, and a searching channel takes no code write.
+  answer.model->set_codes(pilot_codes(chan & 31, found->request.pilot_code(), found->request.code_len,
+                                      found->request.sec_len));
   answer.taken = time_;
   list.erase(list.begin(), found + 1);
 

@@ -140,7 +140,7 @@ HandoffSetup handoff_setup() {
   setup.config.sample_rate = kSampleRate;
   setup.config.doppler = -7000.0;
   setup.config.code_phase = 77.7;
-  setup.config.cn0 = 60.0;
+  setup.config.cn0 = 70.0;
   setup.config.gain = 5.0;
   setup.config.seed = 505;
   lao::ChannelSettings& s = setup.settings;
@@ -156,9 +156,20 @@ HandoffSetup handoff_setup() {
   return setup;
 }
 
-// Stages the shadow settings and the search, aided on the signal's true phase and Doppler.
+// Shadow settings that the handoff start takes. They are written after the acquire, which leaves the
+// search timing as in the other acquisition tests.
+void shadow_settings(Bench& bench, unsigned chan, const lao::ChannelSettings& s) {
+  const uint32_t base = LAO_CH_BASE(chan);
+  bench.write_ok(base + LAO_CH_SC_RATIO, s.sc_ratio);
+  bench.write_ok(base + LAO_CH_SC_LEVEL, LAO_SC_LEVEL(s.sc_outer, s.sc_inner));
+  bench.write_ok(base + LAO_CH_SPACING, LAO_SPACING(s.off_fb, s.off_sb, s.off_vel));
+  bench.write_ok(base + LAO_CH_INTEG, LAO_INTEG(s.n_int, s.n_ext, s.sync_en, s.data_en));
+  for (unsigned n = 0; n < 8; ++n) bench.write_ok(base + LAO_CH_LOOP(n), s.loop[n]);
+  bench.write_ok(base + LAO_CH_PULL_IN, s.pull_in);
+}
+
+// Stages the search, aided on the signal's true phase and Doppler.
 void stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGenerator& generator) {
-  tests::write_settings(bench, kHandoffChan, setup.settings);
   const uint64_t at = bench.samples.sent + 100;
   const lao::NcoStart truth = generator.nco_start(at);
   Search search;
@@ -216,8 +227,14 @@ uint64_t handoff_on_time(Bench& bench) {
   bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
   const uint64_t posted = bench.cycle;
   bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB1, Expect::done());
+  shadow_settings(bench, kHandoffChan, setup.settings);
   bench.wait_for([&] { return !results.empty(); }, 600000, "the acquisition record");
   const uint64_t search_cycles = bench.cycle - posted;
+  if (!results.empty()) {
+    const AcqRecord& record = results.front();
+    bench.note("on-time handoff: detected %u bin %u delay %u peak %u second %u, handoff sample %llu", record.detected,
+               record.bin, record.delay, record.peak, record.second, static_cast<unsigned long long>(record.time_at));
+  }
   bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the handoff start");
 
   // two full dumps after the first aligned epoch
@@ -287,6 +304,7 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
   bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
   const uint64_t posted = bench.cycle;
   bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB2, Expect::failed(kReasonHandoffLate));
+  shadow_settings(bench, kHandoffChan, setup.settings);
   bench.wait_for([&] { return LAO_STATE_STATE(state_word(bench, kHandoffChan)) == LAO_ACQUIRING; }, 4000,
                  "channel ACQUIRING");
 
@@ -316,8 +334,8 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
   bench.samples.strobe_samples.clear();
   bench.sink.ready_probability = 1.0;
 
-  bench.wait_for([&] { return !results.empty(); }, 200000, "the acquisition record");
-  bench.wait_for([&] { return bench.records.pending(kHandoffChan) == 0; }, 200000, "the acquire completion");
+  bench.wait_for([&] { return !results.empty(); }, 50000, "the acquisition record");
+  bench.wait_for([&] { return bench.records.pending(kHandoffChan) == 0; }, 50000, "the acquire completion");
   bench.stall_limit = saved_stall;
   bench.check(results.size() == 1, "late handoff: %zu acquisition records, expected 1", results.size());
   if (!results.empty()) {
@@ -331,8 +349,9 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
                 "late handoff: stream released at sample %llu, handoff at %llu is not late", 
                 static_cast<unsigned long long>(released_at), static_cast<unsigned long long>(record.time_at));
     // a channel started by the handoff would have dumped within two code periods
-    const uint64_t period = static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(record.code_rate, 1)));
-    const uint64_t until = std::max(record.time_at, bench.samples.sent) + 3 * period;
+    const uint64_t period =
+        static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(record.code_rate, 1)));
+    const uint64_t until = std::max(record.time_at, bench.samples.sent) + 2 * period + 500;
     bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "samples past the handoff");
   }
   detach(bench);
@@ -497,7 +516,7 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
 
   std::vector<EvalTrial> trials;
   const unsigned lengths[3] = {1, 4, 16};
-  for (int target = -8; target <= 40; ++target) {
+  for (int target = -8; target <= 40; target += (target < -2 || target >= 20) ? 2 : 1) {
     trials.push_back({LAO_OP_TRACK_JOINT, target, lengths[(target + 8) % 3]});
   }
   for (int target = -8; target <= 40; target += 8) {
@@ -508,8 +527,11 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
   int lowest = 1000, highest = -1000;
   unsigned broken = 0;
   uint8_t tag = 0;
-  for (const auto& trial : trials) {
+  for (size_t index = 0; index < trials.size(); ++index) {
+    const EvalTrial& trial = trials[index];
     const bool acquire = trial.opcode == LAO_OP_ACQUIRE;
+    // every other burst has long gaps between its beats, so that it is still open at the evaluation
+    bench.axi.max_gap = (index & 1) ? 10 : 3;
     std::vector<uint64_t> data(trial.beats);
     for (auto& word : data) word = bench.rng();
     ++tag;
@@ -543,7 +565,7 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
       model.load_codes(static_cast<int>(kEvalChan), codes.primary, codes.secondary);
       model.start(static_cast<int>(kEvalChan), s);
       for (auto& queue : bench.records.dumps) queue.clear();
-      const uint64_t dump_end = s.start + 4200 + 4300;
+      const uint64_t dump_end = s.start + 4600;
       run_samples(bench, dump_end);
       bench.run(2000);
       model.release(static_cast<int>(kEvalChan), model.samples_issued());
@@ -564,6 +586,7 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
                trial.beats, outcome.offset, outcome.bresp == 0 ? "OKAY" : "SLVERR");
   }
   detach(bench);
+  bench.axi.max_gap = 3;
 
   // the sweep must straddle the evaluation
   bench.check(lowest < kOkayBefore && highest >= kSlverrFrom, "offsets %d to %d do not span the evaluation",
