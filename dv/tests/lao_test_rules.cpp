@@ -402,6 +402,7 @@ struct EvalTrial {
   unsigned opcode;
   int target;     // cycles from posting the CMD write to posting the burst
   unsigned beats;
+  int gap;        // longest gap between beats
 };
 
 struct EvalOutcome {
@@ -514,13 +515,20 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
   const uint8_t no_phase[4] = {};
   Search search;
 
+  // Dense around the evaluation, where a burst with long gaps between its beats is still open when
+  // the command is taken.
   std::vector<EvalTrial> trials;
-  const unsigned lengths[3] = {1, 4, 16};
-  for (int target = -8; target <= 40; target += (target < -2 || target >= 20) ? 2 : 1) {
-    trials.push_back({LAO_OP_TRACK_JOINT, target, lengths[(target + 8) % 3]});
+  const EvalTrial shapes[4] = {{0, 0, 1, 3}, {0, 0, 4, 10}, {0, 0, 16, 3}, {0, 0, 16, 10}};
+  for (int target = -8; target <= 40;) {
+    const bool dense = target >= -2 && target <= 6;
+    for (unsigned n = 0; n < (dense ? 4u : 1u); ++n) {
+      const EvalTrial& shape = shapes[dense ? n : (target + 8) / 4 % 4];
+      trials.push_back({LAO_OP_TRACK_JOINT, target, shape.beats, shape.gap});
+    }
+    target += dense || target == -4 ? (target == -4 ? 2 : 1) : 4;
   }
-  for (int target = -8; target <= 40; target += 8) {
-    trials.push_back({LAO_OP_ACQUIRE, target, target % 16 == 0 ? 16u : 4u});
+  for (const int target : {-8, -2, 0, 2, 4, 6, 16, 40}) {
+    trials.push_back({LAO_OP_ACQUIRE, target, 16, target % 4 == 0 ? 10 : 3});
   }
 
   bool okay_seen[2] = {false, false}, slverr_seen[2] = {false, false};
@@ -530,8 +538,7 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
   for (size_t index = 0; index < trials.size(); ++index) {
     const EvalTrial& trial = trials[index];
     const bool acquire = trial.opcode == LAO_OP_ACQUIRE;
-    // every other burst has long gaps between its beats, so that it is still open at the evaluation
-    bench.axi.max_gap = (index & 1) ? 10 : 3;
+    bench.axi.max_gap = trial.gap;
     std::vector<uint64_t> data(trial.beats);
     for (auto& word : data) word = bench.rng();
     ++tag;
@@ -582,8 +589,8 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
     }
     lowest = std::min(lowest, outcome.offset);
     highest = std::max(highest, outcome.offset);
-    bench.note("%s burst of %u beats at offset %d answered %s", acquire ? "acquire" : "track-joint",
-               trial.beats, outcome.offset, outcome.bresp == 0 ? "OKAY" : "SLVERR");
+    bench.note("%s burst of %u beats, gaps up to %d, at offset %d answered %s", acquire ? "acquire" : "track-joint",
+               trial.beats, trial.gap, outcome.offset, outcome.bresp == 0 ? "OKAY" : "SLVERR");
   }
   detach(bench);
   bench.axi.max_gap = 3;
