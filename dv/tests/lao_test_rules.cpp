@@ -391,7 +391,8 @@ LAO_TEST(review_handoff_late, "top-review-handoff-late") {
 // back whole, or answered SLVERR and leave the old code whole. A track-joint start must then dump
 // exactly as the model does on the code read back. An acquire on noise must give the acquisition
 // record that the model computes on that code. Offsets below 0 put the burst before the command
-// could be evaluated, and offsets of 32 and more after the lone command's evaluation bound.
+// could be evaluated, and offsets of 32 and more after a lone command's evaluation bound. Some races
+// put releases for the other channels just ahead of the CMD write, which moves the evaluation later.
 
 constexpr unsigned kEvalChan = 1;
 constexpr unsigned kEvalCode = 1;  // E5a-Q, the pilot the search reads
@@ -403,6 +404,7 @@ struct EvalTrial {
   int target;     // cycles from posting the CMD write to posting the burst
   unsigned beats;
   int gap;        // longest gap between beats
+  bool others;    // releases for the other channels go just ahead of the CMD write
 };
 
 struct EvalOutcome {
@@ -420,7 +422,7 @@ std::vector<uint64_t> read_code(Bench& bench, unsigned beats) {
 }
 
 // Posts the CMD write and the burst `target` cycles apart and returns when both are answered.
-EvalOutcome race(Bench& bench, unsigned opcode, uint8_t tag, const Expect& expect, int target,
+EvalOutcome race(Bench& bench, unsigned opcode, uint8_t tag, const Expect& expect, int target, bool others,
                  const std::vector<uint64_t>& data) {
   tb::AxilOpPtr op;
   tb::AxiBurstPtr burst;
@@ -431,6 +433,13 @@ EvalOutcome race(Bench& bench, unsigned opcode, uint8_t tag, const Expect& expec
   if (target < 0) {
     post_burst();
     bench.run(static_cast<uint64_t>(-target));
+  }
+  if (others) {
+    for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
+      if (chan == kEvalChan) continue;
+      bench.axil.zero_gap_next = true;
+      bench.post_command(chan, LAO_OP_RELEASE, tag, Expect::done());
+    }
   }
   bench.axil.zero_gap_next = true;
   op = bench.post_command(kEvalChan, opcode, tag, expect);
@@ -478,7 +487,7 @@ bool check_burst(Bench& bench, const EvalTrial& trial, const EvalOutcome& outcom
     bench.check(outcome.bresp == 0, "code write rule: %s, burst of %u beats accepted %d cycles before the "
                 "CMD write answered %u", op_name, trial.beats, -outcome.offset, outcome.bresp);
   }
-  if (outcome.offset >= kSlverrFrom) {
+  if (outcome.offset >= kSlverrFrom && !trial.others) {
     bench.check(outcome.bresp == 2, "code write rule: %s, burst of %u beats accepted %d cycles after the "
                 "CMD write, past the evaluation bound, answered %u", op_name, trial.beats, outcome.offset,
                 outcome.bresp);
@@ -518,17 +527,17 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
   // Dense around the evaluation, where a burst with long gaps between its beats is still open when
   // the command is taken.
   std::vector<EvalTrial> trials;
-  const EvalTrial shapes[4] = {{0, 0, 1, 3}, {0, 0, 4, 10}, {0, 0, 16, 3}, {0, 0, 16, 10}};
-  for (int target = -8; target <= 40;) {
+  const EvalTrial shapes[4] = {{0, 0, 1, 3, false}, {0, 0, 4, 10, true}, {0, 0, 16, 3, true}, {0, 0, 16, 10, false}};
+  for (int target = -8; target <= 48;) {
     const bool dense = target >= -2 && target <= 6;
     for (unsigned n = 0; n < (dense ? 4u : 1u); ++n) {
       const EvalTrial& shape = shapes[dense ? n : (target + 8) / 4 % 4];
-      trials.push_back({LAO_OP_TRACK_JOINT, target, shape.beats, shape.gap});
+      trials.push_back({LAO_OP_TRACK_JOINT, target, shape.beats, shape.gap, shape.others});
     }
     target += dense || target == -4 ? (target == -4 ? 2 : 1) : 4;
   }
   for (const int target : {-8, -2, 0, 2, 4, 6, 16, 40}) {
-    trials.push_back({LAO_OP_ACQUIRE, target, 16, target % 4 == 0 ? 10 : 3});
+    trials.push_back({LAO_OP_ACQUIRE, target, 16, target % 4 == 0 ? 10 : 3, target == 16});
   }
 
   bool okay_seen[2] = {false, false}, slverr_seen[2] = {false, false};
@@ -547,7 +556,7 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
       stage_search(bench, kEvalChan, search, kAcqCodeLen, sec_len, 0, rate, kBinStep, 10, no_phase, false);
       const unsigned compared = bench.acq.compared();
       const unsigned mismatches = bench.acq.mismatches();
-      outcome = race(bench, LAO_OP_ACQUIRE, tag, Expect::accepted(), trial.target, data);
+      outcome = race(bench, LAO_OP_ACQUIRE, tag, Expect::accepted(), trial.target, trial.others, data);
       if (!check_burst(bench, trial, outcome, data, code, okay_seen[1], slverr_seen[1])) ++broken;
       bench.samples.spacing = 3;
       bench.wait_for([&] { return bench.records.pending(kEvalChan) == 0; }, 2000000, "the search");
@@ -563,7 +572,7 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
       s.start = now + 100;
       tests::write_settings(bench, kEvalChan, s);
       bench.write_ok(LAO_CH_BASE(kEvalChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
-      outcome = race(bench, LAO_OP_TRACK_JOINT, tag, Expect::accepted(), trial.target, data);
+      outcome = race(bench, LAO_OP_TRACK_JOINT, tag, Expect::accepted(), trial.target, trial.others, data);
       if (!check_burst(bench, trial, outcome, data, code, okay_seen[0], slverr_seen[0])) ++broken;
       codes.primary[kEvalCode].assign(kAcqCodeLen, 0);
       for (unsigned chip = 0; chip < kAcqCodeLen; ++chip) {
@@ -589,8 +598,9 @@ LAO_TEST(review_code_eval, "top-review-code-eval") {
     }
     lowest = std::min(lowest, outcome.offset);
     highest = std::max(highest, outcome.offset);
-    bench.note("%s burst of %u beats, gaps up to %d, at offset %d answered %s", acquire ? "acquire" : "track-joint",
-               trial.beats, trial.gap, outcome.offset, outcome.bresp == 0 ? "OKAY" : "SLVERR");
+    bench.note("%s%s, burst of %u beats, gaps up to %d, at offset %d answered %s", acquire ? "acquire" : "track-joint",
+               trial.others ? " behind releases" : "", trial.beats, trial.gap, outcome.offset,
+               outcome.bresp == 0 ? "OKAY" : "SLVERR");
   }
   detach(bench);
   bench.axi.max_gap = 3;
