@@ -194,7 +194,7 @@ void RecordChecker::on_status(const StatusRecord& record) {
   bench_.check(!command.expect.not_rejected || record.completion != LAO_REJECTED,
                "channel %u tag %u opcode %u rejected with reason %u", chan, record.tag,
                record.opcode, record.reason);
-  bench_.check(record.completion <= LAO_FAILED && record.reason <= 8,
+  bench_.check(record.completion <= LAO_FAILED && record.reason <= LAO_RSN_HANDOFF_LATE,
                "channel %u completion %u reason %u out of encoding", chan, record.completion,
                record.reason);
 
