@@ -349,7 +349,7 @@ void records_at_reset(Bench& bench) {
 
   const unsigned discarded = bench.records.discarded_at_reset;
   const unsigned overdue = bench.records.overdue_at_reset;
-  bench.reset(2);
+  bench.reset(3);
   bench.check(bench.records.discarded_at_reset - discarded == count,
               "%u completions discarded by the reset, %u were waiting",
               bench.records.discarded_at_reset - discarded, count);
@@ -374,7 +374,7 @@ void records_at_reset(Bench& bench) {
   bench.mute_errors(true);
   bench.set_reset(true);
   bench.mute_errors(false);
-  bench.run(2);
+  bench.run(3);
   bench.set_reset(false);
   bench.check(bench.records.overdue_at_reset == overdue + 1 && bench.muted_errors == muted + 1,
               "a completion due before the reset and never sent passed unnoticed");
@@ -400,6 +400,6 @@ LAO_TEST(top_reset, "top-reset") {
   }
   records_at_reset(bench);
 
-  bench.reset(2);
+  bench.reset(3);
   tests::drain_commands(bench, 0xEE);
 }
