@@ -23,6 +23,12 @@ endef
 
 $(foreach t,$(REVIEW_TESTS),$(eval $(call review_test,$(t))))
 
+# loss of lock and a command on the commit of the one in flight, both under coverage
+COVER_POINT_TESTS := top-cover-loss top-cover-cancel
+TESTS            += $(COVER_POINT_TESTS)
+REVIEW_COV_TESTS += $(COVER_POINT_TESTS)
+$(foreach t,$(COVER_POINT_TESTS),$(eval $(call review_test,$(t))))
+
 # ACQUISITION SCENARIOS ON ONE ENGINE
 # The added drift and rate searches run on a one-engine build of the top harness, which simulates
 # about five times faster than the default build.
