@@ -144,10 +144,12 @@ void run_one(Bench& bench, const Setup& setup, Run& run) {
   // BIT-EXACT AGAINST THE MODEL
   const auto dumps = accept::dumps_of(model.take_dumps(), chan);
   const auto meas = accept::meas_of(model.take_meas(), chan);
+  const auto reports = loop.take_reports();
   const unsigned compared = tests::compare_dumps(bench, chan, dumps);
   tests::compare_meas(bench, chan, meas);
+  bench.records.check_meas_status(chan, dumps, reports, {{1, 0}});
   unsigned model_locks = 0;
-  for (const auto& report : loop.take_reports()) model_locks += report.kind == lao::REPORT_LOCK;
+  for (const auto& report : reports) model_locks += report.kind == lao::REPORT_LOCK;
   unsigned lock_events = 0;
   for (const auto& event : bench.records.events[chan]) lock_events += event.event == LAO_EVT_LOCK;
   bench.check(lock_events == model_locks, "%u lock events, model %u", lock_events, model_locks);

@@ -2,6 +2,7 @@
 #include <array>
 #include <cmath>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <memory>
 #include <vector>
@@ -70,6 +71,8 @@ struct Channel {
   bool closed = false;  // follows the signal with real loop gains
   std::vector<lao::Dump> dumps;
   std::vector<lao::Meas> meas;
+  std::deque<uint8_t> modes_to_commit;  // modes of the commands the model still has to commit
+  std::map<unsigned, uint8_t> mode_by_gen;
   uint64_t integration_start = 0;  // first sample of the integration in progress, model side
   uint32_t dump_length = 0;
 };
@@ -134,6 +137,7 @@ class LoadScenario {
   lao::ChannelCodes signal_codes_;
   lao::ChannelCodes absent_codes_;
   std::vector<lao::Symbol> model_symbols_;
+  std::vector<lao::Report> reports_;
   std::vector<SymbolRecord> symbols_;
   std::vector<tb::AxilOpPtr> reads_;
   std::map<unsigned, unsigned> read_kinds_;
@@ -173,7 +177,21 @@ void LoadScenario::collect() {
     if (latch.running) channels_[latch.chan].meas.push_back(latch);
   }
   for (const auto& symbol : loop_.take_symbols()) model_symbols_.push_back(symbol);
-  loop_.take_reports();
+  for (const auto& report : loop_.take_reports()) reports_.push_back(report);
+
+  // generation of every start, retune and mode change, with the mode it runs in
+  for (const auto& commit : model_.take_commits()) {
+    if (commit.kind == lao::COMMIT_RELEASE) continue;
+    auto& channel = channels_[commit.chan];
+    if (channel.modes_to_commit.empty()) {
+      bench_.check(false, "channel %d: model commit of kind %d with no command", commit.chan, commit.kind);
+      continue;
+    }
+    if (commit.kind != lao::COMMIT_START_FAILED) {
+      channel.mode_by_gen[commit.gen] = channel.modes_to_commit.front();
+    }
+    channel.modes_to_commit.pop_front();
+  }
 }
 
 // One register read every slice, over global, intake and channel registers, checked where the
@@ -310,6 +328,7 @@ void LoadScenario::start(unsigned chan, unsigned opcode, uint64_t lead) {
   bench_.command(chan, opcode, tag_++, Expect::accepted());
   cover(opcode, state, CLASS_LEGAL);
   model_.start(static_cast<int>(chan), channel.settings);
+  channel.modes_to_commit.push_back(channel.settings.mode);
   channel.integration_start = channel.settings.start;
   channel.dump_length = 0;
 }
@@ -331,6 +350,7 @@ void LoadScenario::retune(unsigned chan, double rate_scale, int32_t freq_step, i
   bench_.command(chan, LAO_OP_RETUNE, tag_++, Expect::done());
   cover(LAO_OP_RETUNE, state, CLASS_LEGAL);
   model_.retune(static_cast<int>(chan), s, armed + 40);
+  channels_[chan].modes_to_commit.push_back(s.mode);
 }
 
 void LoadScenario::mode_change(unsigned chan, unsigned opcode) {
@@ -342,6 +362,7 @@ void LoadScenario::mode_change(unsigned chan, unsigned opcode) {
   bench_.command(chan, opcode, tag_++, Expect::accepted());
   cover(opcode, state, CLASS_LEGAL);
   model_.mode_change(static_cast<int>(chan), s, armed + 40);
+  channels_[chan].modes_to_commit.push_back(s.mode);
 }
 
 void LoadScenario::release(unsigned chan) {
@@ -699,10 +720,12 @@ void LoadScenario::run() {
 
 void LoadScenario::check_results() {
   Bench& bench = bench_;
-  unsigned dumps = 0, latches = 0;
+  unsigned dumps = 0, latches = 0, statuses = 0;
   for (unsigned chan = 0; chan < channels_.size(); ++chan) {
     dumps += tests::compare_dumps(bench, chan, channels_[chan].dumps);
     latches += tests::compare_meas(bench, chan, channels_[chan].meas);
+    statuses +=
+        bench.records.check_meas_status(chan, channels_[chan].dumps, reports_, channels_[chan].mode_by_gen);
   }
 
   // symbols of the closed-loop channels, in order per channel
@@ -763,8 +786,9 @@ void LoadScenario::check_results() {
       bench.note("%s", line);
     }
   }
-  bench.note("LOAD %u dumps, %u measurements, %zu symbols bit-exact; cross %u of %u cells", dumps, latches,
-             symbols_.size(), covered, cells);
+  bench.note("LOAD %u dumps, %u measurements, %zu symbols bit-exact, %u measurement states and C/N0 checked; "
+             "cross %u of %u cells",
+             dumps, latches, symbols_.size(), statuses, covered, cells);
   bench.check(covered == cells, "command cross: %u of %u cells covered", covered, cells);
   tests::drain_commands(bench, 0xEE);
 }

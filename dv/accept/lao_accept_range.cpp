@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "lao_accept.h"
+#include "lao_loop_model.h"
 
 using tb::Bench;
 using tb::Expect;
@@ -106,6 +107,7 @@ void run_edges(Bench& bench, const std::vector<Edge>& list, unsigned spacing, un
   const unsigned channels = bench.build.channels();
   std::vector<unsigned> used;
   std::vector<lao::ChannelSettings> settings;
+  std::vector<lao::ChannelCodes> channel_codes;
   for (size_t n = 0; n < list.size(); ++n) {
     // spread the channels over the engines and slots
     const unsigned chan = static_cast<unsigned>((n * 7 + 2) % channels);
@@ -113,6 +115,7 @@ void run_edges(Bench& bench, const std::vector<Edge>& list, unsigned spacing, un
     lao::ChannelSettings s = settings_for(bench, list[n], now + 64 + 9 * n);
     settings.push_back(s);
     const lao::ChannelCodes codes = lao::make_channel_codes(0xED6E + 13 * n, s.code_len, s.sec_len);
+    channel_codes.push_back(codes);
     tests::load_codes(bench, chan, codes);
     model.load_codes(static_cast<int>(chan), codes.primary, codes.secondary);
     tests::write_settings(bench, chan, s);
@@ -155,12 +158,25 @@ void run_edges(Bench& bench, const std::vector<Edge>& list, unsigned spacing, un
 
   const auto all_dumps = model.take_dumps();
   const auto all_meas = model.take_meas();
+
+  // The loop processor runs on every dump with zero gains, so C/N0 and lock come from the loop
+  // model fed with the model's dumps.
+  lao::LoopModel loop(bench.build.data_taps);
+  std::vector<lao::Report> reports;
+  for (const auto& dump : all_dumps) {
+    const auto found = std::find(used.begin(), used.end(), static_cast<unsigned>(dump.chan));
+    if (found == used.end()) continue;
+    const size_t n = static_cast<size_t>(found - used.begin());
+    const auto out = loop.process(dump, settings[n], channel_codes[n].secondary);
+    reports.insert(reports.end(), out.reports.begin(), out.reports.end());
+  }
   for (size_t n = 0; n < used.size(); ++n) {
     const auto expected = accept::dumps_of(all_dumps, used[n]);
     bench.check(expected.size() >= dumps, "edge '%s': model has %zu dumps, %u wanted", list[n].name,
                 expected.size(), dumps);
     const unsigned compared = tests::compare_dumps(bench, used[n], expected);
     const unsigned latched = tests::compare_meas(bench, used[n], accept::meas_of(all_meas, used[n]));
+    bench.records.check_meas_status(used[n], all_dumps, reports, {{1, settings[n].mode}});
     bench.note("RANGE %s at %u cycles per sample: %u dumps of %u samples and %u measurements compared",
                list[n].name, spacing, compared, expected.empty() ? 0 : expected.back().count, latched);
   }

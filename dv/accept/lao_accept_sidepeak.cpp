@@ -138,6 +138,7 @@ std::vector<Outcome> run_trial(Bench& bench, unsigned trial) {
 
     tests::compare_dumps(bench, chan, accept::dumps_of(all_dumps, chan));
     tests::compare_meas(bench, chan, accept::meas_of(all_meas, chan));
+    bench.records.check_meas_status(chan, all_dumps, reports, {{1, 0}});
     std::vector<int32_t> expected;
     for (const auto& report : reports) {
       if (report.chan == static_cast<int>(chan) && report.kind == lao::REPORT_SIDE) {
