@@ -353,34 +353,52 @@ module lao_nco_lane
   end
 
   // STAGE 3: ADVANCE AND WRITE BACK
-  logic   [   FRAC_W:0] advanced;
+  logic   [ FRAC_W-1:0] advanced;
   logic                 at_end;
   logic                 wrap_next;
   logic   [EPOCH_W-1:0] epochs_next;
+  logic   [   CARR_W:0] carr_low;
+  logic   [CYCLE_W-1:0] cycles;
+  logic   [CYCLE_W-1:0] cycles_up;
+  logic   [CYCLE_W-1:0] cycles_down;
+  logic                 take_pend;
   state_t               next;
 
   always_comb begin
-    advanced       = {1'b0, s3_q.frac} + {1'b0, s3_q.rate};
+    advanced       = s3_q.frac + s3_q.rate;
     epochs_next    = s3_q.epochs + EPOCH_W'(1);
     at_end         = ({1'b0, s3_q.chip} == s3_q.code_len - LEN_W'(1));
-    wrap_next      = advanced[FRAC_W] && at_end;
+    wrap_next      = s3_q.frac_carry && at_end;
 
-    next.carr_acc  = s3_q.carr_acc + {{CYCLE_W{s3_q.carr_freq[CARR_W-1]}}, s3_q.carr_freq};
+    // carrier add split at the cycle count, whose neighbours are formed beside the fraction add
+    carr_low       = {1'b0, s3_q.carr_acc[CARR_W-1:0]} + {1'b0, s3_q.carr_freq};
+    cycles         = s3_q.carr_acc[CYCLE_W+CARR_W-1:CARR_W];
+    cycles_up      = cycles + CYCLE_W'(1);
+    cycles_down    = cycles - CYCLE_W'(1);
+    unique case ({carr_low[CARR_W], s3_q.carr_freq[CARR_W-1]})
+      2'b10:   next.carr_acc = {cycles_up, carr_low[CARR_W-1:0]};
+      2'b01:   next.carr_acc = {cycles_down, carr_low[CARR_W-1:0]};
+      default: next.carr_acc = {cycles, carr_low[CARR_W-1:0]};
+    endcase
+
+    take_pend      = s3_q.align_check && aligned(s3_q.n_pend, s3_q.sec, s3_q.data_en);
+
     next.carr_freq = s3_q.carr_freq;
-    next.chip      = advanced[FRAC_W] ? (at_end ? '0 : s3_q.chip + CHIP_W'(1)) : s3_q.chip;
-    next.frac      = advanced[FRAC_W-1:0];
+    next.chip      = s3_q.frac_carry ? (at_end ? '0 : s3_q.chip + CHIP_W'(1)) : s3_q.chip;
+    next.frac      = advanced;
     next.rate      = s3_q.rate;
     next.epoch     = wrap_next;
-    next.step      = advanced[FRAC_W];
+    next.step      = s3_q.frac_carry;
     next.epochs    = wrap_next ? epochs_next : s3_q.epochs;
     for (int k = 0; k < NUM_CODES; k++) begin
       next.sec[k] = wrap_next ? sec_step(s3_q.sec[k], s3_q.sec_len[k], 1'b1) : s3_q.sec[k];
     end
     next.code_len = s3_q.code_len;
     next.sec_len  = s3_q.sec_len;
-    next.n_cur    = s3_q.n_cur;
+    next.n_cur    = take_pend ? s3_q.n_pend : s3_q.n_cur;
     next.n_pend   = s3_q.n_pend;
-    next.e_end    = s3_q.istart ? s3_q.e_start + EPOCH_W'(s3_q.n_cur) : s3_q.e_end;
+    next.e_end    = s3_q.e_end;
+    if (s3_q.istart) next.e_end = take_pend ? s3_q.e_end_pend : s3_q.e_end_cur;
     next.integ    = s3_q.integ;
     next.first    = s3_q.first;
     next.sec_wipe = s3_q.sec_wipe;

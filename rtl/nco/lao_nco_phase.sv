@@ -26,7 +26,7 @@ module lao_nco_phase
   logic                                   wipe_s;
   logic                                   data_en_s;
   logic        [   NINT_W-1:0]            n_pend_s;
-  logic        [   NINT_W-1:0]            n_cur_s;
+  logic        [     FRAC_W:0]            frac_next;
   rep_cfg_t                               rep_s;
 
   always_comb begin
@@ -99,12 +99,15 @@ module lao_nco_phase
     end
 
     // integration settings after this sample
+    // The alignment of a pending N is checked in the next stage on the registered indices, so both
+    // end epochs are formed here.
     sync_s    = sync_apply ? 1'b0 : base.sync;
     wipe_s    = sync_apply ? 1'b1 : base.sec_wipe;
     data_en_s = s2.commit ? s2.cfg.data_en : base.data_en;
     n_pend_s  = s2.commit ? s2.cfg.n_int : base.n_pend;
-    n_cur_s   = base.n_cur;
-    if (s2.boundary && !sync_s && aligned(n_pend_s, sec_s, data_en_s)) n_cur_s = n_pend_s;
+
+    // carry of the next advance, taken here to keep it off the write-back select
+    frac_next = {1'b0, slewed[FRAC_W-1:0]} + {1'b0, base.rate};
 
     rep_s = s2.cfg.rep;
     if (!s2.start && !s2.prefill) begin
@@ -132,12 +135,15 @@ module lao_nco_phase
     s3.chip = chip_s;
     s3.frac = slewed[FRAC_W-1:0];
     s3.rate = base.rate;
+    s3.frac_carry = frac_next[FRAC_W];
     s3.epochs = wrap_up ? epochs_up : (wrap_down ? epochs_down : base.epochs);
-    s3.e_start = base.epochs;
+    s3.e_end_cur = base.epochs + EPOCH_W'(base.n_cur);
+    s3.e_end_pend = base.epochs + EPOCH_W'(n_pend_s);
+    s3.align_check = s2.boundary && !sync_s;
     s3.sec = sec_s;
     s3.code_len = base.code_len;
     s3.sec_len = base.sec_len;
-    s3.n_cur = n_cur_s;
+    s3.n_cur = base.n_cur;
     s3.n_pend = n_pend_s;
     s3.e_end = base.e_end;
     s3.integ = base.integ || s2.begin_integ;

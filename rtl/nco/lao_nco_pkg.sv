@@ -64,8 +64,11 @@ package lao_nco_pkg;
     logic [CHIP_W-1:0]                  chip;
     logic [FRAC_W-1:0]                  frac;
     logic [RATE_W-1:0]                  rate;
+    logic                               frac_carry;    // chip carry of the coming advance
     logic [EPOCH_W-1:0]                 epochs;
-    logic [EPOCH_W-1:0]                 e_start;       // E0 of an integration that starts here
+    logic [EPOCH_W-1:0]                 e_end_cur;     // E0 + N, integration starting here
+    logic [EPOCH_W-1:0]                 e_end_pend;    // same with the pending N
+    logic                               align_check;   // N may take the pending value
     logic [NUM_CODES-1:0][SEC_W-1:0]    sec;
     logic [LEN_W-1:0]                   code_len;
     logic [NUM_CODES-1:0][SECLEN_W-1:0] sec_len;
