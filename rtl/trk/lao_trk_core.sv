@@ -321,14 +321,26 @@ module lao_trk_core
   end
 
   assign cfg_chan = head.chan;
-  assign state_re = state == S_READ;
   assign state_raddr = ADDR_W'(head.chan);
   assign state_waddr = ADDR_W'(head.chan);
   assign state_wdata = st;
-  assign state_we = state == S_WRITE;
   assign head_pop = (state == S_REPORT) && (rpt_pend == '0) && (sym_pend == '0);
   assign sync_start  = (state == S_SYNC) && !sync_busy &&
                        sync_needed && ((st.hist_valid | ~ls_mask) == '1);
+
+  // STATE RAM ENABLES
+  // The read and write enables come from their own flops, set on entry to S_READ and S_WRITE,
+  // because they drive every macro of the state RAM and must stay out of the sequencer's decode.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_re <= 1'b0;
+      state_we <= 1'b0;
+    end else begin
+      state_re <= (state == S_IDLE) && head_valid;
+      state_we <= ((state == S_ACCUM) && held_next) ||
+                  ((state == S_SYNC) && !sync_start && (!sync_busy || sync_done));
+    end
+  end
 
   // SEQUENCER
   always_ff @(posedge clk) begin

@@ -22,6 +22,7 @@ module lao_trk_div
   logic              valid[QUO_W+1];
   logic [  ID_W-1:0] tag  [QUO_W+1];
   logic              neg  [QUO_W+1];
+  logic              sat  [QUO_W];  // quotient over QUO_W bits, every bit is taken
   logic [ REM_W-1:0] rem  [QUO_W+1];
   logic [DIVX_W-1:0] dvs  [QUO_W+1];
   logic [ QUO_W-1:0] quo  [QUO_W+1];
@@ -43,14 +44,23 @@ module lao_trk_div
     quo[0] <= '0;
   end
 
+  // A dividend of at least the divisor times 2^QUO_W takes every bit. Otherwise the remainder
+  // before the stage of shift k stays below the divisor times 2^(k+1), so each stage compares and
+  // subtracts only the divisor's width and the one bit above it.
+  assign sat[0] = (rem[0] >> QUO_W) >= REM_W'(dvs[0]);
+
   // QUOTIENT BITS, MOST SIGNIFICANT FIRST
   for (genvar s = 0; s < QUO_W; s++) begin : g_stage
     localparam int unsigned SHIFT = QUO_W - 1 - s;
-    logic [REM_W-1:0] shifted;
-    logic             take;
+    localparam int unsigned TOP = SHIFT + DIVX_W;
 
-    assign shifted = REM_W'(dvs[s]) << SHIFT;
-    assign take    = rem[s] >= shifted;
+    logic [DIVX_W-1:0] window;
+    logic [DIVX_W-1:0] window_diff;
+    logic              take;
+
+    assign window      = rem[s][SHIFT+:DIVX_W];
+    assign window_diff = window - dvs[s];
+    assign take        = sat[s] || rem[s][TOP] || (window >= dvs[s]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -64,8 +74,16 @@ module lao_trk_div
       tag[s+1] <= tag[s];
       neg[s+1] <= neg[s];
       dvs[s+1] <= dvs[s];
-      rem[s+1] <= take ? rem[s] - shifted : rem[s];
+      rem[s+1] <= rem[s];
+      if (take) begin
+        rem[s+1][TOP]           <= 1'b0;
+        rem[s+1][SHIFT+:DIVX_W] <= window_diff;
+      end
       quo[s+1] <= {quo[s][QUO_W-2:0], take};
+    end
+
+    if (s > 0) begin : g_sat
+      always_ff @(posedge clk) sat[s] <= sat[s-1];
     end
   end
 
