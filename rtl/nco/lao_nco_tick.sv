@@ -30,7 +30,8 @@ module lao_nco_tick
     logic                            integ;
     logic                            first;
     logic                            sec_wipe;
-    logic [SCP_W-1:0]                scp_low;    // fraction bits times ratio
+    logic [SCP_W-1:0]                scp_upper;  // upper fraction byte times ratio
+    logic [SCP_W-1:0]                scp_lower;  // lower fraction byte times ratio
     logic [SCP_W-RATIO_W-1:0]        scp_high;   // chip index times ratio, low bits
   } stage4_t;
 
@@ -42,15 +43,20 @@ module lao_nco_tick
 
   // STAGE 4: SUBCARRIER PRODUCT
   // Only the low 12 bits of chip x ratio reach the 28-bit phase, so that partial product is cut
-  // to a 12 x 12 multiply.
+  // to a 12 x 12 multiply. The fraction product is split into two 8 x 16 partial products, which
+  // the tick register sums with it.
   localparam int unsigned HIGH_W = SCP_W - RATIO_W;
+  localparam int unsigned PART_W = RATIO_W / 2;
 
-  logic [ SCP_W-1:0] product_low;
+  logic [ SCP_W-1:0] product_upper;
+  logic [ SCP_W-1:0] product_lower;
   logic [HIGH_W-1:0] product_high;
 
-  assign product_low  = {{(SCP_W - RATIO_W){1'b0}}, s3_q.frac[FRAC_W-1-:RATIO_W]} *
-                        {{(SCP_W - RATIO_W){1'b0}}, s3_q.ratio};
-  assign product_high = s3_q.chip[HIGH_W-1:0] * s3_q.ratio[HIGH_W-1:0];
+  assign product_upper = {{(SCP_W - PART_W){1'b0}}, s3_q.frac[FRAC_W-1-:PART_W]} *
+                         {{(SCP_W - RATIO_W){1'b0}}, s3_q.ratio};
+  assign product_lower = {{(SCP_W - PART_W){1'b0}}, s3_q.frac[FRAC_W-1-PART_W-:PART_W]} *
+                         {{(SCP_W - RATIO_W){1'b0}}, s3_q.ratio};
+  assign product_high  = s3_q.chip[HIGH_W-1:0] * s3_q.ratio[HIGH_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) s4_q.valid <= 1'b0;
@@ -73,7 +79,8 @@ module lao_nco_tick
     s4_q.integ     <= s3_q.integ;
     s4_q.first     <= s3_q.first;
     s4_q.sec_wipe  <= s3_q.sec_wipe;
-    s4_q.scp_low   <= product_low;
+    s4_q.scp_upper <= product_upper;
+    s4_q.scp_lower <= product_lower;
     s4_q.scp_high  <= product_high;
   end
 
@@ -91,7 +98,8 @@ module lao_nco_tick
         tick.run       <= 1'b1;
         tick.chip      <= s4_q.chip;
         tick.frac      <= s4_q.frac;
-        tick.scp       <= s4_q.scp_low + {s4_q.scp_high, 16'd0};
+        tick.scp       <= s4_q.scp_lower + {s4_q.scp_upper[SCP_W-PART_W-1:0], PART_W'(0)} +
+                          {s4_q.scp_high, RATIO_W'(0)};
         tick.chip_step <= s4_q.chip_step;
         tick.epoch     <= s4_q.epoch;
         tick.sec_idx   <= s4_q.sec;
