@@ -335,6 +335,8 @@ module lao_nco_lane
     s2_q.apply       <= apply_now;
     s2_q.begin_integ <= begin_now;
     s2_q.gen         <= gen_next;
+    s2_q.slewed_cfg  <= $signed({2'b00, cur.frac}) + ($signed(cur_cfg.slew) <<< 8);
+    s2_q.slewed_upd  <= $signed({2'b00, cur.frac}) + ($signed(cur_upd.slew) <<< 8);
     s2_q.state       <= cur;
     s2_q.cfg         <= cur_cfg;
     s2_q.upd         <= cur_upd;

@@ -8,7 +8,6 @@ module lao_nco_phase
 );
 
   state_t                                 base;
-  logic signed [   SLEW_W-1:0]            slew;
   logic signed [   FRAC_W+1:0]            slewed;
   logic signed [          1:0]            chip_carry;
   logic        [   CHIP_W-1:0]            chip_up;
@@ -18,9 +17,9 @@ module lao_nco_phase
   logic                                   wrap_down;
   logic        [  EPOCH_W-1:0]            epochs_up;
   logic        [  EPOCH_W-1:0]            epochs_down;
-  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_w;
+  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_up;
+  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_down;
   logic        [NUM_CODES-1:0][SEC_W-1:0] sec_s;
-  logic        [NUM_CODES-1:0][  SEC_W:0] sec_sum;
   logic                                   sync_apply;
   logic                                   sync_s;
   logic                                   wipe_s;
@@ -28,6 +27,15 @@ module lao_nco_phase
   logic        [   NINT_W-1:0]            n_pend_s;
   logic        [     FRAC_W:0]            frac_next;
   rep_cfg_t                               rep_s;
+
+  // secondary index moved by a sync report, modulo the secondary length
+  function automatic logic [SEC_W-1:0] sec_sync(input logic [SEC_W-1:0] sec,
+                                                input logic [SEC_W-1:0] adj,
+                                                input logic [SECLEN_W-1:0] len);
+    logic [SEC_W:0] sum;
+    sum = {1'b0, sec} + {1'b0, adj};
+    return (sum >= (SEC_W + 1)'(len)) ? SEC_W'(sum - (SEC_W + 1)'(len)) : SEC_W'(sum);
+  endfunction
 
   always_comb begin
     base = s2.state;
@@ -63,11 +71,10 @@ module lao_nco_phase
     end
     if (s2.apply && s2.upd.half_cycle) base.carr_acc = base.carr_acc + (64'd1 << (CARR_W - 1));
 
-    // slew on the extended phase
-    slew = '0;
-    if (s2.retune) slew = s2.cfg.slew;
-    else if (s2.apply) slew = s2.upd.slew;
-    slewed     = $signed({2'b00, base.frac}) + ($signed(slew) <<< 8);
+    // slew on the extended phase, added in the slot cycle
+    if (s2.retune) slewed = s2.slewed_cfg;
+    else if (s2.apply) slewed = s2.slewed_upd;
+    else slewed = {2'b00, base.frac};
     chip_carry = slewed[FRAC_W+1:FRAC_W];
     chip_up    = ({1'b0, base.chip} == base.code_len - LEN_W'(1)) ? '0 : base.chip + CHIP_W'(1);
     chip_down  = (base.chip == '0) ? CHIP_W'(base.code_len - LEN_W'(1)) : base.chip - CHIP_W'(1);
@@ -79,23 +86,27 @@ module lao_nco_phase
       default: chip_s = base.chip;
     endcase
 
-    // both neighbours of the count are formed beside the slew add, so only a select follows it
+    // both neighbours of the count are formed beside the slew select, so only a select follows it
     epochs_up   = base.epochs + EPOCH_W'(1);
     epochs_down = base.epochs - EPOCH_W'(1);
 
     // secondary indices follow the wraps, then the sync adjustment
-    // a sync report only counts while the channel is still searching for the secondary phase
+    // A sync report only counts while the channel is still searching for the secondary phase.
+    // Every index is formed for both wraps and for none beside the slew select, so only a select
+    // follows the chip carry.
     sync_apply  = s2.apply && s2.upd.sync && base.sync;
     for (int k = 0; k < NUM_CODES; k++) begin
-      sec_w[k] = base.sec[k];
-      if (wrap_up) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b1);
-      if (wrap_down) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b0);
-      sec_sum[k] = {1'b0, sec_w[k]} + {1'b0, s2.upd.sec_adj[k]};
-      sec_s[k]   = sec_w[k];
+      sec_up[k]   = sec_step(base.sec[k], base.sec_len[k], 1'b1);
+      sec_down[k] = sec_step(base.sec[k], base.sec_len[k], 1'b0);
       if (sync_apply) begin
-        sec_s[k] = (sec_sum[k] >= (SEC_W + 1)'(base.sec_len[k])) ?
-            SEC_W'(sec_sum[k] - (SEC_W + 1)'(base.sec_len[k])) : SEC_W'(sec_sum[k]);
+        sec_up[k]   = sec_sync(sec_up[k], s2.upd.sec_adj[k], base.sec_len[k]);
+        sec_down[k] = sec_sync(sec_down[k], s2.upd.sec_adj[k], base.sec_len[k]);
+        sec_s[k]    = sec_sync(base.sec[k], s2.upd.sec_adj[k], base.sec_len[k]);
+      end else begin
+        sec_s[k] = base.sec[k];
       end
+      if (wrap_up) sec_s[k] = sec_up[k];
+      if (wrap_down) sec_s[k] = sec_down[k];
     end
 
     // integration settings after this sample

@@ -40,6 +40,8 @@ package lao_nco_pkg;
     logic              apply;
     logic              begin_integ;
     logic [GEN_W-1:0]  gen;
+    logic [FRAC_W+1:0] slewed_cfg;   // fraction with the retune slew, and its chip carry
+    logic [FRAC_W+1:0] slewed_upd;   // same with the loop update slew
     state_t            state;
     chan_cfg_t         cfg;
     upd_t              upd;

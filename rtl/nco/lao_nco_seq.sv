@@ -19,6 +19,7 @@ module lao_nco_seq
 
   logic [TIME_W-1:0] time_q;
   logic [TIME_W-1:0] sample_time;
+  logic [TIME_W-1:0] time_next;
   logic              take;
   logic              ready_q;  // the next cycle may take a sample
   logic [ GAP_W-1:0] meas_gap;  // samples since the last measurement sample, saturating
@@ -33,6 +34,9 @@ module lao_nco_seq
   assign take         = smp_in.valid && ready_q;
   assign smp_in.ready = ready_q;
   assign sample_time  = smp_in.tload ? time_load_value : time_q;
+
+  // Both increments are formed ahead of the FIFO's mark, which arrives late.
+  assign time_next    = smp_in.tload ? time_load_value + TIME_W'(1) : time_q + TIME_W'(1);
   assign time_now     = time_q;
 
   always_ff @(posedge clk) begin
@@ -50,7 +54,7 @@ module lao_nco_seq
       seq_meas  <= meas_take;
       seq_tload <= smp_in.tload;
       ready_q   <= 1'b0;
-      time_q    <= sample_time + TIME_W'(1);
+      time_q    <= time_next;
       if (meas_take) begin
         meas_gap <= GAP_W'(1);
       end else if (meas_gap != GAP_W'(MEAS_HOLDOFF)) begin
