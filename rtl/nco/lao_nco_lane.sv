@@ -72,7 +72,8 @@ module lao_nco_lane
 
   // SLOT READ AND EVENTS
   // Slot numbers are compared with each of the three entries rather than used as an index, so
-  // the unused code 3 selects no entry.
+  // the unused code 3 selects no entry. The start time and integration end are compared on every
+  // entry before the select, to keep the wide compares off the slot decode.
   state_t cur;
   chan_cfg_t cur_cfg;
   logic cur_run;
@@ -83,6 +84,8 @@ module lao_nco_lane
   upd_t cur_upd;
   logic [GEN_W-1:0] cur_gen;
   logic [1:0] cur_owed;
+  logic cur_due;  // start time reached
+  logic cur_ended;  // integration end reached
   logic start_wait;
   logic start_now;
   logic start_fail;
@@ -105,6 +108,8 @@ module lao_nco_lane
     cur_upd      = '0;
     cur_gen      = '0;
     cur_owed     = '0;
+    cur_due      = 1'b0;
+    cur_ended    = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if (seq_slot == SLOT_W'(s)) begin
         cur          = state_q[s];
@@ -117,15 +122,17 @@ module lao_nco_lane
         cur_upd      = upd_q[s];
         cur_gen      = gen_q[s];
         cur_owed     = upd_owed_q[s];
+        cur_due      = seq_time >= arm_cfg_q[s].start_time;
+        cur_ended    = state_q[s].epochs >= state_q[s].e_end;
       end
     end
   end
 
   assign start_wait = seq_valid && !cur_run && cur_armed && (cur_kind == NREQ_START);
   assign start_fail = start_wait && seq_tload;
-  assign start_now = start_wait && !seq_tload && (seq_time >= cur_cfg.start_time);
+  assign start_now = start_wait && !seq_tload && cur_due;
   assign prefill = start_wait && !seq_tload && !start_now;
-  assign boundary = seq_valid && cur_run && cur.integ && (cur.epochs >= cur.e_end);
+  assign boundary = seq_valid && cur_run && cur.integ && cur_ended;
   assign commit_now = boundary && cur_armed && (cur_kind != NREQ_START);
   assign apply_now = boundary && !commit_now && cur_upd_pend && (cur_upd.gen == cur_gen);
   assign begin_now = seq_valid && cur_run && !cur.integ && cur.epoch && aligned(
