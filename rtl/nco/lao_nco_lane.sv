@@ -344,6 +344,9 @@ module lao_nco_lane
     s2_q.gen         <= gen_next;
     s2_q.slewed_cfg  <= $signed({2'b00, cur.frac}) + ($signed(cur_cfg.slew) <<< 8);
     s2_q.slewed_upd  <= $signed({2'b00, cur.frac}) + ($signed(cur_upd.slew) <<< 8);
+    s2_q.epochs_down <= cur.epochs - EPOCH_W'(1);
+    s2_q.epochs_up   <= cur.epochs + EPOCH_W'(1);
+    s2_q.epochs_up2  <= cur.epochs + EPOCH_W'(2);
     s2_q.state       <= cur;
     s2_q.cfg         <= cur_cfg;
     s2_q.upd         <= cur_upd;
@@ -365,7 +368,6 @@ module lao_nco_lane
   logic   [ FRAC_W-1:0] advanced;
   logic                 at_end;
   logic                 wrap_next;
-  logic   [EPOCH_W-1:0] epochs_next;
   logic   [   CARR_W:0] carr_low;
   logic   [CYCLE_W-1:0] cycles;
   logic   [CYCLE_W-1:0] cycles_up;
@@ -375,7 +377,6 @@ module lao_nco_lane
 
   always_comb begin
     advanced       = s3_q.frac + s3_q.rate;
-    epochs_next    = s3_q.epochs + EPOCH_W'(1);
     at_end         = ({1'b0, s3_q.chip} == s3_q.code_len - LEN_W'(1));
     wrap_next      = s3_q.frac_carry && at_end;
 
@@ -398,7 +399,7 @@ module lao_nco_lane
     next.rate      = s3_q.rate;
     next.epoch     = wrap_next;
     next.step      = s3_q.frac_carry;
-    next.epochs    = wrap_next ? epochs_next : s3_q.epochs;
+    next.epochs    = wrap_next ? s3_q.epochs_inc : s3_q.epochs;
     for (int k = 0; k < NUM_CODES; k++) begin
       next.sec[k] = wrap_next ? sec_step(s3_q.sec[k], s3_q.sec_len[k], 1'b1) : s3_q.sec[k];
     end

@@ -15,8 +15,6 @@ module lao_nco_phase
   logic        [   CHIP_W-1:0]            chip_s;
   logic                                   wrap_up;
   logic                                   wrap_down;
-  logic        [  EPOCH_W-1:0]            epochs_up;
-  logic        [  EPOCH_W-1:0]            epochs_down;
   logic        [NUM_CODES-1:0][SEC_W-1:0] sec_up;
   logic        [NUM_CODES-1:0][SEC_W-1:0] sec_down;
   logic        [NUM_CODES-1:0][SEC_W-1:0] sec_s;
@@ -86,10 +84,6 @@ module lao_nco_phase
       default: chip_s = base.chip;
     endcase
 
-    // both neighbours of the count are formed beside the slew select, so only a select follows it
-    epochs_up   = base.epochs + EPOCH_W'(1);
-    epochs_down = base.epochs - EPOCH_W'(1);
-
     // secondary indices follow the wraps, then the sync adjustment
     // A sync report only counts while the channel is still searching for the secondary phase.
     // Every index is formed for both wraps and for none beside the slew select, so only a select
@@ -147,7 +141,21 @@ module lao_nco_phase
     s3.frac = slewed[FRAC_W-1:0];
     s3.rate = base.rate;
     s3.frac_carry = frac_next[FRAC_W];
-    s3.epochs = wrap_up ? epochs_up : (wrap_down ? epochs_down : base.epochs);
+    // The neighbours of the count come from the slot cycle, so that the wraps select registers and
+    // no add follows them. A starting channel counts from 0 and cannot wrap.
+    if (s2.start) begin
+      s3.epochs     = '0;
+      s3.epochs_inc = EPOCH_W'(1);
+    end else if (wrap_up) begin
+      s3.epochs     = s2.epochs_up;
+      s3.epochs_inc = s2.epochs_up2;
+    end else if (wrap_down) begin
+      s3.epochs     = s2.epochs_down;
+      s3.epochs_inc = s2.state.epochs;
+    end else begin
+      s3.epochs     = s2.state.epochs;
+      s3.epochs_inc = s2.epochs_up;
+    end
     s3.e_end_cur = base.epochs + EPOCH_W'(base.n_cur);
     s3.e_end_pend = base.epochs + EPOCH_W'(n_pend_s);
     s3.align_check = s2.boundary && !sync_s;

@@ -42,6 +42,9 @@ package lao_nco_pkg;
     logic [GEN_W-1:0]  gen;
     logic [FRAC_W+1:0] slewed_cfg;   // fraction with the retune slew, and its chip carry
     logic [FRAC_W+1:0] slewed_upd;   // same with the loop update slew
+    logic [EPOCH_W-1:0] epochs_down;  // epoch count minus one
+    logic [EPOCH_W-1:0] epochs_up;    // plus one
+    logic [EPOCH_W-1:0] epochs_up2;   // plus two
     state_t            state;
     chan_cfg_t         cfg;
     upd_t              upd;
@@ -68,6 +71,7 @@ package lao_nco_pkg;
     logic [RATE_W-1:0]                  rate;
     logic                               frac_carry;    // chip carry of the coming advance
     logic [EPOCH_W-1:0]                 epochs;
+    logic [EPOCH_W-1:0]                 epochs_inc;    // epochs + 1
     logic [EPOCH_W-1:0]                 e_end_cur;     // E0 + N, integration starting here
     logic [EPOCH_W-1:0]                 e_end_pend;    // same with the pending N
     logic                               align_check;   // N may take the pending value
