@@ -182,6 +182,7 @@ module lao_trk_core
   logic [31:0] lock_rpt_value;
   logic cn0_rpt_set;
   logic [3:0] prompt_tap;  // position in the pilot tap list
+  sum_t prompt_held;  // prompt tap of the mode, taken from the settled taps
   logic plock;
   logic flock;
   logic clock;
@@ -223,7 +224,7 @@ module lao_trk_core
     .coef          (coef),
     .st            (st),
     .pilot         (pilot),
-    .prompt        (taps_in[prompt_tap]),
+    .prompt        (prompt_held),
     .mag_prompt    (mag[0]),
     .err_freq      (err_freq),
     .d_main        (d_main),
@@ -258,6 +259,10 @@ module lao_trk_core
       ls_mask[s] = SECLEN_W'(s) < cfg.sec_len[pilot_code];
     end
   end
+
+  // The taps are loaded in S_ACCUM and the mode in S_LOAD, and the prompt step comes after the
+  // CORDIC issues, so the prompt tap is picked a cycle ahead to keep the tap select off that step.
+  always_ff @(posedge clk) prompt_held <= taps_in[prompt_tap];
 
   // ISSUE CONTROL
   always_comb begin
