@@ -72,7 +72,8 @@ module lao_nco_lane
 
   // SLOT READ AND EVENTS
   // Slot numbers are compared with each of the three entries rather than used as an index, so
-  // the unused code 3 selects no entry.
+  // the unused code 3 selects no entry. The start time and integration end are compared on every
+  // entry before the select, to keep the wide compares off the slot decode.
   state_t cur;
   chan_cfg_t cur_cfg;
   logic cur_run;
@@ -83,6 +84,8 @@ module lao_nco_lane
   upd_t cur_upd;
   logic [GEN_W-1:0] cur_gen;
   logic [1:0] cur_owed;
+  logic cur_due;  // start time reached
+  logic cur_ended;  // integration end reached
   logic start_wait;
   logic start_now;
   logic start_fail;
@@ -105,6 +108,8 @@ module lao_nco_lane
     cur_upd      = '0;
     cur_gen      = '0;
     cur_owed     = '0;
+    cur_due      = 1'b0;
+    cur_ended    = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if (seq_slot == SLOT_W'(s)) begin
         cur          = state_q[s];
@@ -117,15 +122,17 @@ module lao_nco_lane
         cur_upd      = upd_q[s];
         cur_gen      = gen_q[s];
         cur_owed     = upd_owed_q[s];
+        cur_due      = seq_time >= arm_cfg_q[s].start_time;
+        cur_ended    = state_q[s].epochs >= state_q[s].e_end;
       end
     end
   end
 
   assign start_wait = seq_valid && !cur_run && cur_armed && (cur_kind == NREQ_START);
   assign start_fail = start_wait && seq_tload;
-  assign start_now = start_wait && !seq_tload && (seq_time >= cur_cfg.start_time);
+  assign start_now = start_wait && !seq_tload && cur_due;
   assign prefill = start_wait && !seq_tload && !start_now;
-  assign boundary = seq_valid && cur_run && cur.integ && (cur.epochs >= cur.e_end);
+  assign boundary = seq_valid && cur_run && cur.integ && cur_ended;
   assign commit_now = boundary && cur_armed && (cur_kind != NREQ_START);
   assign apply_now = boundary && !commit_now && cur_upd_pend && (cur_upd.gen == cur_gen);
   assign begin_now = seq_valid && cur_run && !cur.integ && cur.epoch && aligned(
@@ -335,6 +342,11 @@ module lao_nco_lane
     s2_q.apply       <= apply_now;
     s2_q.begin_integ <= begin_now;
     s2_q.gen         <= gen_next;
+    s2_q.slewed_cfg  <= $signed({2'b00, cur.frac}) + ($signed(cur_cfg.slew) <<< 8);
+    s2_q.slewed_upd  <= $signed({2'b00, cur.frac}) + ($signed(cur_upd.slew) <<< 8);
+    s2_q.epochs_down <= cur.epochs - EPOCH_W'(1);
+    s2_q.epochs_up   <= cur.epochs + EPOCH_W'(1);
+    s2_q.epochs_up2  <= cur.epochs + EPOCH_W'(2);
     s2_q.state       <= cur;
     s2_q.cfg         <= cur_cfg;
     s2_q.upd         <= cur_upd;
@@ -353,34 +365,50 @@ module lao_nco_lane
   end
 
   // STAGE 3: ADVANCE AND WRITE BACK
-  logic   [   FRAC_W:0] advanced;
+  logic   [ FRAC_W-1:0] advanced;
   logic                 at_end;
   logic                 wrap_next;
-  logic   [EPOCH_W-1:0] epochs_next;
+  logic   [   CARR_W:0] carr_low;
+  logic   [CYCLE_W-1:0] cycles;
+  logic   [CYCLE_W-1:0] cycles_up;
+  logic   [CYCLE_W-1:0] cycles_down;
+  logic                 take_pend;
   state_t               next;
 
   always_comb begin
-    advanced       = {1'b0, s3_q.frac} + {1'b0, s3_q.rate};
-    epochs_next    = s3_q.epochs + EPOCH_W'(1);
+    advanced       = s3_q.frac + s3_q.rate;
     at_end         = ({1'b0, s3_q.chip} == s3_q.code_len - LEN_W'(1));
-    wrap_next      = advanced[FRAC_W] && at_end;
+    wrap_next      = s3_q.frac_carry && at_end;
 
-    next.carr_acc  = s3_q.carr_acc + {{CYCLE_W{s3_q.carr_freq[CARR_W-1]}}, s3_q.carr_freq};
+    // carrier add split at the cycle count, whose neighbours are formed beside the fraction add
+    carr_low       = {1'b0, s3_q.carr_acc[CARR_W-1:0]} + {1'b0, s3_q.carr_freq};
+    cycles         = s3_q.carr_acc[CYCLE_W+CARR_W-1:CARR_W];
+    cycles_up      = cycles + CYCLE_W'(1);
+    cycles_down    = cycles - CYCLE_W'(1);
+    unique case ({carr_low[CARR_W], s3_q.carr_freq[CARR_W-1]})
+      2'b10:   next.carr_acc = {cycles_up, carr_low[CARR_W-1:0]};
+      2'b01:   next.carr_acc = {cycles_down, carr_low[CARR_W-1:0]};
+      default: next.carr_acc = {cycles, carr_low[CARR_W-1:0]};
+    endcase
+
+    take_pend      = s3_q.align_check && aligned(s3_q.n_pend, s3_q.sec, s3_q.data_en);
+
     next.carr_freq = s3_q.carr_freq;
-    next.chip      = advanced[FRAC_W] ? (at_end ? '0 : s3_q.chip + CHIP_W'(1)) : s3_q.chip;
-    next.frac      = advanced[FRAC_W-1:0];
+    next.chip      = s3_q.frac_carry ? (at_end ? '0 : s3_q.chip + CHIP_W'(1)) : s3_q.chip;
+    next.frac      = advanced;
     next.rate      = s3_q.rate;
     next.epoch     = wrap_next;
-    next.step      = advanced[FRAC_W];
-    next.epochs    = wrap_next ? epochs_next : s3_q.epochs;
+    next.step      = s3_q.frac_carry;
+    next.epochs    = wrap_next ? s3_q.epochs_inc : s3_q.epochs;
     for (int k = 0; k < NUM_CODES; k++) begin
       next.sec[k] = wrap_next ? sec_step(s3_q.sec[k], s3_q.sec_len[k], 1'b1) : s3_q.sec[k];
     end
     next.code_len = s3_q.code_len;
     next.sec_len  = s3_q.sec_len;
-    next.n_cur    = s3_q.n_cur;
+    next.n_cur    = take_pend ? s3_q.n_pend : s3_q.n_cur;
     next.n_pend   = s3_q.n_pend;
-    next.e_end    = s3_q.istart ? s3_q.e_start + EPOCH_W'(s3_q.n_cur) : s3_q.e_end;
+    next.e_end    = s3_q.e_end;
+    if (s3_q.istart) next.e_end = take_pend ? s3_q.e_end_pend : s3_q.e_end_cur;
     next.integ    = s3_q.integ;
     next.first    = s3_q.first;
     next.sec_wipe = s3_q.sec_wipe;

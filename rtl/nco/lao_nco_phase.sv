@@ -8,7 +8,6 @@ module lao_nco_phase
 );
 
   state_t                                 base;
-  logic signed [   SLEW_W-1:0]            slew;
   logic signed [   FRAC_W+1:0]            slewed;
   logic signed [          1:0]            chip_carry;
   logic        [   CHIP_W-1:0]            chip_up;
@@ -16,18 +15,25 @@ module lao_nco_phase
   logic        [   CHIP_W-1:0]            chip_s;
   logic                                   wrap_up;
   logic                                   wrap_down;
-  logic        [  EPOCH_W-1:0]            epochs_up;
-  logic        [  EPOCH_W-1:0]            epochs_down;
-  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_w;
+  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_up;
+  logic        [NUM_CODES-1:0][SEC_W-1:0] sec_down;
   logic        [NUM_CODES-1:0][SEC_W-1:0] sec_s;
-  logic        [NUM_CODES-1:0][  SEC_W:0] sec_sum;
   logic                                   sync_apply;
   logic                                   sync_s;
   logic                                   wipe_s;
   logic                                   data_en_s;
   logic        [   NINT_W-1:0]            n_pend_s;
-  logic        [   NINT_W-1:0]            n_cur_s;
+  logic        [     FRAC_W:0]            frac_next;
   rep_cfg_t                               rep_s;
+
+  // secondary index moved by a sync report, modulo the secondary length
+  function automatic logic [SEC_W-1:0] sec_sync(input logic [SEC_W-1:0] sec,
+                                                input logic [SEC_W-1:0] adj,
+                                                input logic [SECLEN_W-1:0] len);
+    logic [SEC_W:0] sum;
+    sum = {1'b0, sec} + {1'b0, adj};
+    return (sum >= (SEC_W + 1)'(len)) ? SEC_W'(sum - (SEC_W + 1)'(len)) : SEC_W'(sum);
+  endfunction
 
   always_comb begin
     base = s2.state;
@@ -63,11 +69,10 @@ module lao_nco_phase
     end
     if (s2.apply && s2.upd.half_cycle) base.carr_acc = base.carr_acc + (64'd1 << (CARR_W - 1));
 
-    // slew on the extended phase
-    slew = '0;
-    if (s2.retune) slew = s2.cfg.slew;
-    else if (s2.apply) slew = s2.upd.slew;
-    slewed     = $signed({2'b00, base.frac}) + ($signed(slew) <<< 8);
+    // slew on the extended phase, added in the slot cycle
+    if (s2.retune) slewed = s2.slewed_cfg;
+    else if (s2.apply) slewed = s2.slewed_upd;
+    else slewed = {2'b00, base.frac};
     chip_carry = slewed[FRAC_W+1:FRAC_W];
     chip_up    = ({1'b0, base.chip} == base.code_len - LEN_W'(1)) ? '0 : base.chip + CHIP_W'(1);
     chip_down  = (base.chip == '0) ? CHIP_W'(base.code_len - LEN_W'(1)) : base.chip - CHIP_W'(1);
@@ -79,32 +84,35 @@ module lao_nco_phase
       default: chip_s = base.chip;
     endcase
 
-    // both neighbours of the count are formed beside the slew add, so only a select follows it
-    epochs_up   = base.epochs + EPOCH_W'(1);
-    epochs_down = base.epochs - EPOCH_W'(1);
-
     // secondary indices follow the wraps, then the sync adjustment
-    // a sync report only counts while the channel is still searching for the secondary phase
+    // A sync report only counts while the channel is still searching for the secondary phase.
+    // Every index is formed for both wraps and for none beside the slew select, so only a select
+    // follows the chip carry.
     sync_apply  = s2.apply && s2.upd.sync && base.sync;
     for (int k = 0; k < NUM_CODES; k++) begin
-      sec_w[k] = base.sec[k];
-      if (wrap_up) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b1);
-      if (wrap_down) sec_w[k] = sec_step(base.sec[k], base.sec_len[k], 1'b0);
-      sec_sum[k] = {1'b0, sec_w[k]} + {1'b0, s2.upd.sec_adj[k]};
-      sec_s[k]   = sec_w[k];
+      sec_up[k]   = sec_step(base.sec[k], base.sec_len[k], 1'b1);
+      sec_down[k] = sec_step(base.sec[k], base.sec_len[k], 1'b0);
       if (sync_apply) begin
-        sec_s[k] = (sec_sum[k] >= (SEC_W + 1)'(base.sec_len[k])) ?
-            SEC_W'(sec_sum[k] - (SEC_W + 1)'(base.sec_len[k])) : SEC_W'(sec_sum[k]);
+        sec_up[k]   = sec_sync(sec_up[k], s2.upd.sec_adj[k], base.sec_len[k]);
+        sec_down[k] = sec_sync(sec_down[k], s2.upd.sec_adj[k], base.sec_len[k]);
+        sec_s[k]    = sec_sync(base.sec[k], s2.upd.sec_adj[k], base.sec_len[k]);
+      end else begin
+        sec_s[k] = base.sec[k];
       end
+      if (wrap_up) sec_s[k] = sec_up[k];
+      if (wrap_down) sec_s[k] = sec_down[k];
     end
 
     // integration settings after this sample
+    // The alignment of a pending N is checked in the next stage on the registered indices, so both
+    // end epochs are formed here.
     sync_s    = sync_apply ? 1'b0 : base.sync;
     wipe_s    = sync_apply ? 1'b1 : base.sec_wipe;
     data_en_s = s2.commit ? s2.cfg.data_en : base.data_en;
     n_pend_s  = s2.commit ? s2.cfg.n_int : base.n_pend;
-    n_cur_s   = base.n_cur;
-    if (s2.boundary && !sync_s && aligned(n_pend_s, sec_s, data_en_s)) n_cur_s = n_pend_s;
+
+    // carry of the next advance, taken here to keep it off the write-back select
+    frac_next = {1'b0, slewed[FRAC_W-1:0]} + {1'b0, base.rate};
 
     rep_s = s2.cfg.rep;
     if (!s2.start && !s2.prefill) begin
@@ -132,12 +140,29 @@ module lao_nco_phase
     s3.chip = chip_s;
     s3.frac = slewed[FRAC_W-1:0];
     s3.rate = base.rate;
-    s3.epochs = wrap_up ? epochs_up : (wrap_down ? epochs_down : base.epochs);
-    s3.e_start = base.epochs;
+    s3.frac_carry = frac_next[FRAC_W];
+    // The neighbours of the count come from the slot cycle, so that the wraps select registers and
+    // no add follows them. A starting channel counts from 0 and cannot wrap.
+    if (s2.start) begin
+      s3.epochs     = '0;
+      s3.epochs_inc = EPOCH_W'(1);
+    end else if (wrap_up) begin
+      s3.epochs     = s2.epochs_up;
+      s3.epochs_inc = s2.epochs_up2;
+    end else if (wrap_down) begin
+      s3.epochs     = s2.epochs_down;
+      s3.epochs_inc = s2.state.epochs;
+    end else begin
+      s3.epochs     = s2.state.epochs;
+      s3.epochs_inc = s2.epochs_up;
+    end
+    s3.e_end_cur = base.epochs + EPOCH_W'(base.n_cur);
+    s3.e_end_pend = base.epochs + EPOCH_W'(n_pend_s);
+    s3.align_check = s2.boundary && !sync_s;
     s3.sec = sec_s;
     s3.code_len = base.code_len;
     s3.sec_len = base.sec_len;
-    s3.n_cur = n_cur_s;
+    s3.n_cur = base.n_cur;
     s3.n_pend = n_pend_s;
     s3.e_end = base.e_end;
     s3.integ = base.integ || s2.begin_integ;

@@ -182,6 +182,7 @@ module lao_trk_core
   logic [31:0] lock_rpt_value;
   logic cn0_rpt_set;
   logic [3:0] prompt_tap;  // position in the pilot tap list
+  sum_t prompt_held;  // prompt tap of the mode, taken from the settled taps
   logic plock;
   logic flock;
   logic clock;
@@ -223,7 +224,7 @@ module lao_trk_core
     .coef          (coef),
     .st            (st),
     .pilot         (pilot),
-    .prompt        (taps_in[prompt_tap]),
+    .prompt        (prompt_held),
     .mag_prompt    (mag[0]),
     .err_freq      (err_freq),
     .d_main        (d_main),
@@ -258,6 +259,10 @@ module lao_trk_core
       ls_mask[s] = SECLEN_W'(s) < cfg.sec_len[pilot_code];
     end
   end
+
+  // The taps are loaded in S_ACCUM and the mode in S_LOAD, and the prompt step comes after the
+  // CORDIC issues, so the prompt tap is picked a cycle ahead to keep the tap select off that step.
+  always_ff @(posedge clk) prompt_held <= taps_in[prompt_tap];
 
   // ISSUE CONTROL
   always_comb begin
@@ -321,14 +326,26 @@ module lao_trk_core
   end
 
   assign cfg_chan = head.chan;
-  assign state_re = state == S_READ;
   assign state_raddr = ADDR_W'(head.chan);
   assign state_waddr = ADDR_W'(head.chan);
   assign state_wdata = st;
-  assign state_we = state == S_WRITE;
   assign head_pop = (state == S_REPORT) && (rpt_pend == '0) && (sym_pend == '0);
   assign sync_start  = (state == S_SYNC) && !sync_busy &&
                        sync_needed && ((st.hist_valid | ~ls_mask) == '1);
+
+  // STATE RAM ENABLES
+  // The read and write enables come from their own flops, set on entry to S_READ and S_WRITE,
+  // because they drive every macro of the state RAM and must stay out of the sequencer's decode.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_re <= 1'b0;
+      state_we <= 1'b0;
+    end else begin
+      state_re <= (state == S_IDLE) && head_valid;
+      state_we <= ((state == S_ACCUM) && held_next) ||
+                  ((state == S_SYNC) && !sync_start && (!sync_busy || sync_done));
+    end
+  end
 
   // SEQUENCER
   always_ff @(posedge clk) begin
