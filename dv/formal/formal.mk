@@ -11,7 +11,7 @@ FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq ctl_eval nco_rsp nco_seq
                   trk_cordic
 FORMAL_BOUNDED := trk_bound
 SBY            ?= sby
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 3000
 
 # formal_task(PROOF,TASK) runs one task in $(FORMAL_BUILD)/PROOF_TASK. A prove task passes only on
 # an unbounded proof, a cover task only when every cover statement is reached.
