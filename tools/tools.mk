@@ -8,7 +8,9 @@ EQCHECK ?= eqcheck
 
 VERILATOR   ?= verilator
 SIM_TIMEOUT ?= 1800
-JOBS        ?= 2
+
+# compiler processes of one simulator build, which runs beside the other jobs of the make
+BUILD_JOBS  ?= 2
 
 # SIMULATION
 # poppy exits non-zero on $error, $fatal or a failed assertion. Its output is kept as sim_SEED.log.
@@ -25,12 +27,12 @@ sim_sv_rand = (mkdir -p $(1) && cd $(1) && \
 
 # sim_cpp_build(BUILD_DIR,TOP_MODULE,ARGS), binary BUILD_DIR/V<TOP_MODULE>
 sim_cpp_build = (mkdir -p $(1) && \
-  $(POPPY) verilate --cc --exe --build -j $(JOBS) --assert --top-module $(2) -Mdir $(1) $(3) \
+  $(POPPY) verilate --cc --exe --build -j $(BUILD_JOBS) --assert --top-module $(2) -Mdir $(1) $(3) \
     > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
 
 # vl_cpp_build(BUILD_DIR,TOP_MODULE,ARGS), binary BUILD_DIR/V<TOP_MODULE>, line and branch coverage
 vl_cpp_build = (mkdir -p $(1) && \
-  $(VERILATOR) --cc --exe --build -j $(JOBS) --assert --coverage-line -Wno-fatal \
+  $(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --coverage-line -Wno-fatal \
     --top-module $(2) -Mdir $(1) $(3) > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
 
 # SYNTHESIS LINT
