@@ -7,6 +7,15 @@ RTL_DIR    ?= $(ROOT)/rtl
 BUILD_ROOT ?= $(ROOT)/build
 BUILD      := $(BUILD_ROOT)
 
+# JOBS targets and tests run side by side, by default one per core. Sub-makes share the job slots
+# of the top-level make, so only that one takes JOBS.
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+ifeq ($(MAKELEVEL),0)
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+endif
+
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/syn/syn.mk
 
@@ -119,24 +128,35 @@ elab-top: check-units
 	done
 
 # TEST SUMMARY
-# Every registered test runs, TEST_JOBS at a time, each in its own build folder with its output in
-# build/logs/. Shared builds listed in TEST_PREREQS are made first so that parallel tests never
-# build the same binary twice. The target fails afterwards if any test failed.
-TEST_JOBS    ?= 6
+# Every registered test runs in its own build folder with its output in build/logs/, as a job of
+# this make, so that tests share the job slots with the other targets. A test whose name is not in
+# TEST_EARLY waits for the shared builds of TEST_PREREQS, which are made once in this make so that
+# no two tests build the same binary. The target fails afterwards if any test failed.
 TEST_PREREQS ?=
-PREREQ_JOBS  ?= 3
 KNOWN_ISSUES := $(ROOT)/dv/known_issues.txt
+TEST_LOCKS   := $(BUILD)/locks
 
-test:
-	@mkdir -p $(BUILD)/logs
-	@$(if $(strip $(TEST_PREREQS)),$(MAKE) --no-print-directory -j $(PREREQ_JOBS) $(TEST_PREREQS),true)
-	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory test-{} > $(BUILD)/logs/{}.log 2>&1 && echo "PASS {}" || echo "FAIL {}"' \
-	  | tee $(BUILD)/logs/summary.txt
+# Tests that need none of TEST_PREREQS, longest first. TEST_LONGEST start even before the shared
+# builds, and the other tests follow in TESTS order.
+TEST_LONGEST ?= corr ctl
+TEST_EARLY   ?= corr ctl acq acq-wrap acq-tracker rep trk trk-min nco ram corr-min intake fifo_ram \
+                fifo_flops ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit nco-one model
+TEST_ORDER := $(filter $(TEST_EARLY),$(TESTS)) $(filter-out $(TEST_EARLY),$(TESTS))
+TEST_RUNS  := $(addprefix run-test-,$(TEST_ORDER))
+
+# A test holds its lock while it runs, so that a coverage refresh started by another make in the
+# same build folder waits for it instead of clearing its folder.
+test_locked = mkdir -p $(TEST_LOCKS) && flock $(TEST_LOCKS)/$(1).lock
+
+.PHONY: test $(TEST_RUNS)
+test: $(addprefix run-test-,$(filter $(TEST_LONGEST),$(TESTS))) $(TEST_PREREQS) $(TEST_RUNS)
+	@for t in $(TESTS); do \
+	  cat $(BUILD)/logs/$$t.result 2>/dev/null || echo "FAIL $$t"; \
+	done > $(BUILD)/logs/summary.txt
 	@passed=$$(grep -c '^PASS ' $(BUILD)/logs/summary.txt || true); \
 	failed=0; known=0; \
 	for t in $$(sed -n 's/^FAIL //p' $(BUILD)/logs/summary.txt); do \
-	  echo "---- $$t (last lines of build/logs/$$t.log)"; tail -25 $(BUILD)/logs/$$t.log; \
+	  echo "---- $$t (last lines of build/logs/$$t.log)"; tail -25 $(BUILD)/logs/$$t.log 2>/dev/null || true; \
 	  reason=$$(sed -n "s/^test:$$t\t//p" $(KNOWN_ISSUES)); \
 	  if [ -n "$$reason" ]; then known=$$((known + 1)); echo "known issue, $$t fails: $$reason"; \
 	  else failed=$$((failed + 1)); fi; \
@@ -144,6 +164,15 @@ test:
 	[ "$$known" -eq 0 ] || echo "$$known failing tests are listed in dv/known_issues.txt and not counted below"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+
+$(TEST_RUNS): run-test-%:
+	@mkdir -p $(BUILD)/logs && rm -f $(BUILD)/logs/$*.result
+	@if $(call test_locked,$*) $(MAKE) --no-print-directory test-$* > $(BUILD)/logs/$*.log 2>&1; \
+	then echo "PASS $*"; else echo "FAIL $*"; fi | tee $(BUILD)/logs/$*.result
+
+# TEST_NEEDS_<test> names a build that only some tests share
+$(addprefix run-test-,$(filter-out $(TEST_EARLY),$(TESTS))): | $(TEST_PREREQS)
+$(foreach t,$(TESTS),$(if $(TEST_NEEDS_$(t)),$(eval run-test-$(t): | $(TEST_NEEDS_$(t)))))
 
 # MUTANTS
 # mutant-build only compiles a mutated copy, so that a fault that breaks the build is told apart
