@@ -25,21 +25,31 @@ cov_refresh = if [ ! -f $(1) ] || [ -n "$$(find $(3) -newer $(1) -name '*.sv' | 
     $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(2) || echo "coverage: $(2) failed"; \
   fi
 
-# The default build's report checks the command cross and the test plan's cover points as well,
-# and each other shipped build is then measured on its own (below).
-.PHONY: coverage coverage-default
-coverage:
-	@status=0; \
-	for target in coverage-default coverage-builds; do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target || status=1; \
-	done; \
-	exit $$status
+# The unit tests write their coverage data into their own folders of build/. When make test runs in
+# the same make, coverage waits for its runs instead of starting them a second time, and a refresh
+# takes the test's lock, so that a make test started separately is never cleared under its feet.
+COV_WITH_TEST := $(filter test,$(MAKECMDGOALS))
 
-coverage-default:
+COV_UNIT_STEPS := $(addprefix cov-unit-,$(COV_UNIT_TESTS))
+COV_TOP_STEPS   = $(addprefix cov-top-,$(COV_TOP_TESTS))
+
+.PHONY: coverage coverage-default coverage-builds $(COV_UNIT_STEPS) $(addprefix cov-top-,$(TOP_TESTS) \
+        $(REVIEW_TESTS))
+
+# The default build's report checks the command cross and the test plan's cover points as well,
+# and each other shipped build is measured on its own (below). Every step is a job of this make.
+coverage: coverage-builds coverage-default
+
+$(COV_UNIT_STEPS): cov-unit-%: $(if $(COV_WITH_TEST),run-test-%)
+	@mkdir -p $(TEST_LOCKS) && exec 9> $(TEST_LOCKS)/$*.lock && flock 9 && \
+	$(call cov_refresh,$(call cov_unit_data,$*),test-$*,$(RTL_DIR)/common $(RTL_DIR)/$(call cov_unit_dir,$*))
+$(foreach t,$(COV_UNIT_TESTS),$(if $(TEST_NEEDS_$(t)),$(eval cov-unit-$(t): | $(TEST_NEEDS_$(t)))))
+
+$(addprefix cov-top-,$(TOP_TESTS) $(REVIEW_TESTS)): cov-top-%: $(TOP_COV_DIR)/Vlao_top
+	@$(call cov_refresh,$(call cov_top_data,$*),cover-$*,$(RTL_DIR))
+
+coverage-default: $(TOP_COV_DIR)/Vlao_top $(COV_UNIT_STEPS) $(COV_TOP_STEPS)
 	@[ -n "$(strip $(COV_TOP_TESTS))" ] || { echo "coverage: no top tests registered"; exit 1; }
-	@$(foreach t,$(COV_UNIT_TESTS),$(call cov_refresh,$(call cov_unit_data,$(t)),test-$(t),$(RTL_DIR)/common \
-	  $(RTL_DIR)/$(call cov_unit_dir,$(t)));)
-	@$(foreach t,$(COV_TOP_TESTS),$(call cov_refresh,$(call cov_top_data,$(t)),cover-$(t),$(RTL_DIR));)
 	mkdir -p $(COV_BUILD)
 	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD) --target $(COV_TARGET) \
 	  --exclusions $(COV_EXCLUSIONS) --plan $(COV_PLAN) --known $(KNOWN_ISSUES) \
@@ -57,7 +67,6 @@ coverage-default:
 # that build runs top-reset alone.
 COV_BUILDS      := no_acq no_data no_vevl one_engine
 COV_BUILD_TESTS ?= top-reset top-commands top-dumps top-track
-COV_BUILD_JOBS  ?= 4
 cov_build_tests = $(if $(filter one_engine,$(1)),top-reset,$(COV_BUILD_TESTS))
 
 cov_build_bin  = $(BUILD)/top-cov-$(1)/Vlao_top
@@ -65,52 +74,41 @@ cov_build_run  = $(BUILD)/cov-$(1)/$(2)
 cov_build_data = $(call cov_build_run,$(1),$(2))/coverage.dat
 cov_build_log  = $(call cov_build_run,$(1),$(2))/run.log
 
-.PHONY: coverage-builds coverage-build-bins $(addprefix cov-bin-,$(COV_BUILDS)) \
-        $(addprefix coverage-,$(COV_BUILDS))
+COV_BUILD_RUNS := $(foreach b,$(COV_BUILDS),$(foreach t,$(call cov_build_tests,$(b)),cov-run-$(b)-$(t)))
 
-coverage-builds: coverage-build-bins
-	@printf '%s\n' $(foreach b,$(COV_BUILDS),$(foreach t,$(call cov_build_tests,$(b)),$(b):$(t))) | \
-	  xargs -P $(TEST_JOBS) -I{} sh -c '$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
-	    cov-run COV_RUN={} > /dev/null 2>&1 || echo "coverage: {} failed"'
-	@status=0; \
-	for b in $(COV_BUILDS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-$$b || status=1; \
-	done; \
-	exit $$status
+.PHONY: coverage-build-bins $(addprefix cov-bin-,$(COV_BUILDS)) $(addprefix coverage-,$(COV_BUILDS)) \
+        $(COV_BUILD_RUNS)
 
-coverage-build-bins:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_BUILD_JOBS) \
-	  $(addprefix cov-bin-,$(COV_BUILDS))
+coverage-builds: $(addprefix coverage-,$(COV_BUILDS))
+
+coverage-build-bins: $(addprefix cov-bin-,$(COV_BUILDS))
 
 $(addprefix cov-bin-,$(COV_BUILDS)): cov-bin-%:
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) TOP_TB_BUILD=$* $(call cov_build_bin,$*)
 
-# cov-run COV_RUN=BUILD:TEST runs one test on a build's cover binary, unless its data is newer than
+# cov_build_step(BUILD,TEST) runs one test on a build's cover binary, unless its data is newer than
 # the binary. A failing test is reported by the coverage report.
-COV_RUN       ?=
-cov_run_build  = $(word 1,$(subst :, ,$(COV_RUN)))
-cov_run_test   = $(word 2,$(subst :, ,$(COV_RUN)))
-
-.PHONY: cov-run
-cov-run:
-	@dir=$(call cov_build_run,$(cov_run_build),$(cov_run_test)); \
-	if [ -f $$dir/coverage.dat ] && [ $$dir/coverage.dat -nt $(call cov_build_bin,$(cov_run_build)) ]; then \
+define cov_build_step
+cov-run-$(1)-$(2): cov-bin-$(1)
+	@dir=$(call cov_build_run,$(1),$(2)); \
+	if [ -f $$$$dir/coverage.dat ] && [ $$$$dir/coverage.dat -nt $(call cov_build_bin,$(1)) ]; then \
 	  exit 0; \
 	fi; \
-	rm -rf $$dir && mkdir -p $$dir && cd $$dir && \
-	timeout $(SIM_TIMEOUT) $(call cov_build_bin,$(cov_run_build)) +test=$(cov_run_test) +seed=$(TOP_SEED) \
-	  +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_TB_PLUSARGS_$(cov_run_build)) \
-	  +verilator+coverage+file+coverage.dat > run.log 2>&1
-
-define cov_build_report
-coverage-$(1):
-	mkdir -p $(COV_BUILD)-$(1)
-	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD)-$(1) --target $(COV_TARGET) \
-	  --exclusions $(COV_EXCLUSIONS) --known $$(KNOWN_ISSUES) --label $(1) \
-	  $(foreach t,$(call cov_build_tests,$(1)),--scope $(call cov_build_data,$(1),$(t))) \
-	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$$(call cov_unit_pass,$(t))') \
-	  $(foreach t,$(call cov_build_tests,$(1)),--run $(1):$(t) $(call cov_build_data,$(1),$(t)) $(call cov_build_log,$(1),$(t)) '^PASS $(t) ') \
-	  2>&1 | tee $(COV_BUILD)-$(1)/report.txt
+	rm -rf $$$$dir && mkdir -p $$$$dir && cd $$$$dir && \
+	{ timeout $(SIM_TIMEOUT) $(call cov_build_bin,$(1)) +test=$(2) +seed=$(TOP_SEED) \
+	  +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 $(TOP_TB_PLUSARGS_$(1)) \
+	  +verilator+coverage+file+coverage.dat > run.log 2>&1 || echo "coverage: $(1):$(2) failed"; }
 endef
+$(foreach b,$(COV_BUILDS),$(foreach t,$(call cov_build_tests,$(b)),$(eval $(call cov_build_step,$(b),$(t)))))
 
-$(foreach b,$(COV_BUILDS),$(eval $(call cov_build_report,$(b))))
+$(addprefix coverage-,$(COV_BUILDS)): coverage-%:
+	mkdir -p $(COV_BUILD)-$*
+	python3 $(COV_DIR)/coverage_report.py --root $(ROOT) --out $(COV_BUILD)-$* --target $(COV_TARGET) \
+	  --exclusions $(COV_EXCLUSIONS) --known $(KNOWN_ISSUES) --label $* \
+	  $(foreach t,$(call cov_build_tests,$*),--scope $(call cov_build_data,$*,$(t))) \
+	  $(foreach t,$(COV_UNIT_TESTS),--run $(t) $(call cov_unit_data,$(t)) $(call cov_unit_log,$(t)) '$(call cov_unit_pass,$(t))') \
+	  $(foreach t,$(call cov_build_tests,$*),--run $*:$(t) $(call cov_build_data,$*,$(t)) $(call cov_build_log,$*,$(t)) '^PASS $(t) ') \
+	  2>&1 | tee $(COV_BUILD)-$*/report.txt
+
+$(foreach b,$(COV_BUILDS),$(eval coverage-$(b): $(addprefix cov-run-$(b)-,$(call cov_build_tests,$(b))) \
+  $(COV_UNIT_STEPS)))
