@@ -7,12 +7,16 @@ RTL_DIR    ?= $(ROOT)/rtl
 BUILD_ROOT ?= $(ROOT)/build
 BUILD      := $(BUILD_ROOT)
 
-# JOBS targets and tests run side by side, by default one per core. Sub-makes share the job slots
-# of the top-level make, so only that one takes JOBS.
-JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+# The checks run JOBS jobs side by side, by default one per core, when only check targets are named
+# and no -j is given. Sub-makes share the job slots of the top-level make. Other targets, such as
+# synthesis and layout, keep running one job at a time unless -j is given.
+CHECK_GOALS := lint test elab formal coverage mutants
+JOBS        ?= $(shell nproc 2>/dev/null || echo 2)
 ifeq ($(MAKELEVEL),0)
-ifeq ($(filter -j%,$(MAKEFLAGS)),)
+ifneq ($(strip $(MAKECMDGOALS)),)
+ifeq ($(filter-out $(CHECK_GOALS),$(MAKECMDGOALS))$(filter -j%,$(MAKEFLAGS)),)
 MAKEFLAGS += -j$(JOBS)
+endif
 endif
 endif
 
