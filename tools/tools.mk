@@ -32,7 +32,8 @@ sim_cpp_build = (mkdir -p $(1) && \
 
 # vl_cpp_build(BUILD_DIR,TOP_MODULE,ARGS), binary BUILD_DIR/V<TOP_MODULE>, line and branch coverage
 # The compiler's default -Os took over 20 minutes on the correlator's unit build, and -O1 about three.
-VL_OPT_FLAGS ?= -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1"
+# Options given by -MAKEFLAGS replace the -j of --build, so the job count is repeated there.
+VL_OPT_FLAGS ?= -MAKEFLAGS "-j$(BUILD_JOBS) OPT_SLOW=-O0 OPT_FAST=-O1"
 vl_cpp_build = (mkdir -p $(1) && \
   $(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --coverage-line -Wno-fatal $(VL_OPT_FLAGS) \
     --top-module $(2) -Mdir $(1) $(3) > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
