@@ -51,12 +51,7 @@ $(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_proof,$(p))))
 $(foreach p,$(FORMAL_BOUNDED),$(eval $(call formal_bounded,$(p))))
 
 .PHONY: formal
-formal:
-	@passed=0; failed=0; failures=""; \
-	for p in $(FORMAL_PROOFS) $(FORMAL_BOUNDED); do \
-	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-$$p; then passed=$$((passed + 1)); \
-	  else failed=$$((failed + 1)); failures="$$failures $$p"; fi; \
-	done; \
-	[ -z "$$failures" ] || echo "formal failed:$$failures"; \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+# Every proof is a job of the make, the bounded one first because it runs longest. A failed proof
+# fails its own target, so this recipe is reached only when all of them passed.
+formal: $(addprefix formal-,$(FORMAL_BOUNDED) $(FORMAL_PROOFS))
+	@echo "formal: $(words $(FORMAL_BOUNDED) $(FORMAL_PROOFS)) passed, 0 failed"
