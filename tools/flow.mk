@@ -45,6 +45,16 @@ LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
 PNR_CORES  ?= 4
 PNR_FLAGS  ?= POST_FLOORPLAN_TCL=$(TOOLS_DIR)/align_clocks.tcl
 
+# Block settings that use laypnr's own options. The acquisition block has rst_n paths through the
+# handshake gates straight to its ready outputs, and the virtual clock of the ports takes its early
+# latency from the fast corner's tree and its late latency from the slow corner's, so their spread
+# counts against those paths at hold and at setup alike. A skew limit on the tree narrows it (from
+# about 250 ps to about 230 ps in a trial after placement).
+PNR_FLAGS_acq ?= CTS_ARGS='-max_skew 30'
+
+# pnr_block_flags(BLOCK)
+pnr_block_flags = $(PNR_FLAGS_$(1))
+
 # pnr_run(WORK_DIR,CONFIG,NETLIST,TARGET,VARIABLES), VARIABLES as NAME=VALUE for the config
 pnr_run = (mkdir -p $(1) && cd $(1) && \
   $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
