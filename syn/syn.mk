@@ -92,7 +92,7 @@ pnr-%: synth-%
 	@echo "layout of $*"
 	@rm -rf $(PNR_BUILD)/$*
 	@$(call pnr_run,$(PNR_BUILD)/$*,$(SYN_ROOT)/config.mk,$(SYN_BUILD)/$*/netlist.v,finish,\
-	  PNR_TOP=$(call block_top,$*) PNR_NAME=$* PNR_SYN_DIR=$(SYN_ROOT))
+	  PNR_TOP=$(call block_top,$*) PNR_NAME=$* PNR_SYN_DIR=$(SYN_ROOT) $(call pnr_block_flags,$*))
 	@$(call pnr_check,$(call pnr_reports,$*)/signoff.txt)
 
 # EQUIVALENCE
