@@ -34,3 +34,8 @@ lint_off -rule UNUSEDPARAM -file "*lao_ram_pkg.sv"
 // The macro pin lists are empty boxes that stand in for the PDK's RAM macros.
 lint_off -rule UNUSEDSIGNAL -file "*macros/fake*"
 lint_off -rule UNDRIVEN -file "*macros/fake*"
+
+// Units without a handshake output leave the port-open gate of their reset register unconnected.
+lint_off -rule PINCONNECTEMPTY -file "*/lao_intake.sv" -match "*'port_open'*"
+lint_off -rule PINCONNECTEMPTY -file "*/lao_trk.sv" -match "*'port_open'*"
+lint_off -rule PINCONNECTEMPTY -file "*/lao_corr.sv" -match "*'port_open'*"

@@ -75,7 +75,7 @@ module lao_rep_axi_fv
   ) u_axi (
       .clk       (clk),
       .rst_n     (rst_n),
-      .rst_n_port(rst_n),
+      .port_open (rst_n),
       .axi       (axi),
       .code_idle(code_idle),
       .code_busy(code_busy),

@@ -19,15 +19,17 @@ module lao_acq
   localparam int unsigned REQ_W = $bits(acq_req_t);
 
   // RESET
-  // The port drives only the wrapper and the gates of the two ready outputs.
+  // The port drives only the wrapper, whose port-open output gates the two ready outputs.
   logic rst_n_q;
+  logic port_open;
 
   lao_reset #(
       .STAGES(2)
   ) u_reset (
-      .clk     (clk),
-      .rst_n_in(rst_n),
-      .rst_n   (rst_n_q)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n    (rst_n_q),
+      .port_open(port_open)
   );
 
   // REQUEST TABLE
@@ -52,7 +54,7 @@ module lao_acq
   logic                             order_room;  // registered copy of order_ready
 
   assign accept        = ctl.req_valid && ctl.req_ready;
-  assign ctl.req_ready = rst_n && rst_n_q && order_room;
+  assign ctl.req_ready = port_open && order_room;
   assign head_chan     = order_head[CHAN_W-1:0];
   assign head_seq      = order_head[ENTRY_W-1:CHAN_W];
   assign head_live     = live[head_chan] && (seqs[head_chan] == head_seq);
@@ -146,7 +148,7 @@ module lao_acq
   end
 
   // CANCEL
-  assign ctl.cancel_ready = rst_n && rst_n_q && cancel_free;
+  assign ctl.cancel_ready = port_open && cancel_free;
   assign queued_match     = live[cancel_chan] && (tags[cancel_chan] == cancel_tag);
   assign running_match    = search_active && (run_chan == cancel_chan) && (run_tag == cancel_tag);
 

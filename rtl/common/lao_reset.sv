@@ -4,7 +4,8 @@ module lao_reset #(
 ) (
   input  logic clk,
   input  logic rst_n_in,
-  output logic rst_n
+  output logic rst_n,
+  output logic port_open  // handshake gate, low from the edge that first samples rst_n_in low
 );
 
   // The stages are not reset themselves. After power-up they hold any value until rst_n_in has
@@ -16,5 +17,9 @@ module lao_reset #(
   end
 
   assign rst_n = stage_q[STAGES-1];
+
+  // The raw input term closes the ports in the cycle in which reset is first sampled, before the
+  // registered copy falls.
+  assign port_open = rst_n_in && stage_q[STAGES-1];
 
 endmodule

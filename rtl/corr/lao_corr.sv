@@ -21,9 +21,10 @@ module lao_corr
   lao_reset #(
     .STAGES(2)
   ) u_reset (
-    .clk     (clk),
-    .rst_n_in(rst_n),
-    .rst_n   (rst_n_q)
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n    (rst_n_q),
+    .port_open()
   );
 
   // SLOT DELAY

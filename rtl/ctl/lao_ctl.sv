@@ -32,13 +32,15 @@ module lao_ctl
   // The port itself only gates the handshake outputs, so they fall with it. The registered copy
   // gates them too, because the flops behind them are reset only at the edge after the port rises.
   logic rst_n_q;
+  logic port_open;
 
   lao_reset #(
       .STAGES(2)
   ) u_reset (
-      .clk     (clk),
-      .rst_n_in(rst_n),
-      .rst_n   (rst_n_q)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n    (rst_n_q),
+      .port_open(port_open)
   );
 
   // REGISTER FILE
@@ -65,7 +67,7 @@ module lao_ctl
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n_q),
-      .port_rst_n     (rst_n),
+      .port_open      (port_open),
       .axil           (axil),
       .page           (page),
       .push_valid     (push_valid),
@@ -280,7 +282,7 @@ module lao_ctl
   ) u_rec (
       .clk         (clk),
       .rst_n       (rst_n_q),
-      .port_rst_n  (rst_n),
+      .port_open   (port_open),
       .rec_en      (rec_en),
       .view        (view),
       .dump_in     (dump_in),
@@ -314,7 +316,7 @@ module lao_ctl
   ) u_ofifo (
       .clk        (clk),
       .rst_n      (rst_n_q),
-      .port_rst_n (rst_n),
+      .port_open  (port_open),
       .write_valid(write_valid),
       .write_data (write_data),
       .write_last (write_last),

@@ -5,7 +5,7 @@ module lao_ctl_ofifo #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic port_rst_n, // gates tvalid only
+    input logic port_open, // gates tvalid only
 
     input  logic               write_valid,
     input  logic [       63:0] write_data,
@@ -34,7 +34,7 @@ module lao_ctl_ofifo #(
   logic [        1:0] held;
   logic               pop;
 
-  assign axis.tvalid = port_rst_n && rst_n && out_valid;
+  assign axis.tvalid = port_open && out_valid;
   assign axis.tdata  = out_word[63:0];
   assign axis.tlast  = out_word[64];
 

@@ -11,7 +11,7 @@ module lao_ctl_rec
 ) (
     input logic clk,
     input logic rst_n,
-    input logic port_rst_n, // gates the dump ready only
+    input logic port_open, // gates the dump ready only
 
     input logic       [NUM_CH-1:0][3:0] rec_en,
     input chan_view_t [NUM_CH-1:0]      view,
@@ -97,7 +97,7 @@ module lao_ctl_rec
   logic  dump_taken;
   dump_t dump_q;
 
-  assign dump_in.ready = port_rst_n && rst_n && dump_open;
+  assign dump_in.ready = port_open && dump_open;
   assign dump_fire = dump_in.valid && dump_in.ready;
   assign dump_keep     = dump_fire && dump_in.dump.chan < CHAN_W'(NUM_CH) &&
                          rec_en[dump_in.dump.chan][0];

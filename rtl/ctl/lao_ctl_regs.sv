@@ -11,7 +11,7 @@ module lao_ctl_regs
 ) (
     input logic clk,
     input logic rst_n,
-    input logic port_rst_n,  // gates the handshake outputs only
+    input logic port_open,  // gates the handshake outputs only
 
     lao_axil_if.slave axil,
 
@@ -135,9 +135,9 @@ module lao_ctl_regs
   logic    [      31:0] write_bytes;
   logic                 write_err;
 
-  assign axil.awready = port_rst_n && rst_n && aw_open;
-  assign axil.wready  = port_rst_n && rst_n && w_open;
-  assign axil.bvalid  = port_rst_n && rst_n && bvalid_q;
+  assign axil.awready = port_open && aw_open;
+  assign axil.wready  = port_open && w_open;
+  assign axil.bvalid  = port_open && bvalid_q;
 
   assign aw_fire      = axil.awvalid && axil.awready;
   assign w_fire       = axil.wvalid && axil.wready;
@@ -375,8 +375,8 @@ module lao_ctl_regs
   logic                       read_is_chan;
   logic    [NUM_CH-1:0][31:0] read_word;
 
-  assign axil.arready = port_rst_n && rst_n && ar_open;
-  assign axil.rvalid  = port_rst_n && rst_n && rvalid_q;
+  assign axil.arready = port_open && ar_open;
+  assign axil.rvalid  = port_open && rvalid_q;
 
   assign ar_fire        = axil.arvalid && axil.arready;
   assign r_fire         = axil.rvalid && axil.rready;

@@ -24,9 +24,10 @@ module lao_intake
   lao_reset #(
     .STAGES(2)
   ) u_reset (
-    .clk     (clk),
-    .rst_n_in(rst_n),
-    .rst_n   (rst_n_q)
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n    (rst_n_q),
+    .port_open()
   );
 
   // MARK ARMING

@@ -40,13 +40,15 @@ module lao_nco
 
   // RESET
   logic rst_n_q;
+  logic port_open;
 
   lao_reset #(
       .STAGES(2)
   ) u_reset (
-      .clk     (clk),
-      .rst_n_in(rst_n),
-      .rst_n   (rst_n_q)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n    (rst_n_q),
+      .port_open(port_open)
   );
 
   // SLOT SEQUENCER
@@ -98,7 +100,7 @@ module lao_nco
     else ready_q <= 1'b1;
   end
 
-  assign ctl.req_ready = ready_q && rst_n && rst_n_q;
+  assign ctl.req_ready = ready_q && port_open;
   assign req_accept    = ctl.req_valid && ctl.req_ready;
   assign req_place     = place_of(ctl.req.chan);
   assign upd_place     = place_of(upd.upd.chan);

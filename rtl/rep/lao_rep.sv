@@ -25,13 +25,15 @@ module lao_rep
 
   // RESET
   logic rst_n_q;
+  logic port_open;
 
   lao_reset #(
       .STAGES(2)
   ) u_reset (
-      .clk     (clk),
-      .rst_n_in(rst_n),
-      .rst_n   (rst_n_q)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n    (rst_n_q),
+      .port_open(port_open)
   );
 
   // RAM PORTS
@@ -92,28 +94,28 @@ module lao_rep
   lao_rep_axi #(
       .NUM_CH(NUM_CH)
   ) u_axi (
-      .clk       (clk),
-      .rst_n     (rst_n_q),
-      .rst_n_port(rst_n),
-      .axi       (axi),
-      .code_idle (code_ctl.code_idle[NUM_CH-1:0]),
-      .code_busy (code_ctl.code_busy[NUM_CH-1:0]),
-      .wr_req    (wr_req),
-      .wr_we     (wr_we),
-      .wr_chan   (wr_chan),
-      .wr_addr   (wr_addr),
-      .wr_wdata  (wr_wdata),
-      .wr_gnt    (wr_gnt),
-      .rd_req    (rd_req),
-      .rd_chan   (rd_chan),
-      .rd_addr   (rd_addr),
-      .rd_gnt    (rd_gnt),
-      .ram_rdata (ram_rdata),
-      .sec_we    (sec_we),
-      .sec_beat  (sec_beat),
-      .sec_wdata (sec_wdata),
-      .sec_strb  (sec_strb),
-      .sec_code  (sec_q)
+      .clk      (clk),
+      .rst_n    (rst_n_q),
+      .port_open(port_open),
+      .axi      (axi),
+      .code_idle(code_ctl.code_idle[NUM_CH-1:0]),
+      .code_busy(code_ctl.code_busy[NUM_CH-1:0]),
+      .wr_req   (wr_req),
+      .wr_we    (wr_we),
+      .wr_chan  (wr_chan),
+      .wr_addr  (wr_addr),
+      .wr_wdata (wr_wdata),
+      .wr_gnt   (wr_gnt),
+      .rd_req   (rd_req),
+      .rd_chan  (rd_chan),
+      .rd_addr  (rd_addr),
+      .rd_gnt   (rd_gnt),
+      .ram_rdata(ram_rdata),
+      .sec_we   (sec_we),
+      .sec_beat (sec_beat),
+      .sec_wdata(sec_wdata),
+      .sec_strb (sec_strb),
+      .sec_code (sec_q)
   );
 
   if (NUM_CH < MAX_CHANNELS) begin : g_busy_pad
@@ -182,7 +184,7 @@ module lao_rep
     end
   end
 
-  assign acq_code.req_ready = acq_ready_q && rst_n && rst_n_q;
+  assign acq_code.req_ready = acq_ready_q && port_open;
   assign claim = (2 ** CHAN_W)'(track_claim);
   assign acq_ram = acq_issue && !acq_head.sec && acq_valid_chan;
 

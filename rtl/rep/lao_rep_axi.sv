@@ -10,7 +10,7 @@ module lao_rep_axi
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic                         rst_n_port,  // gates the handshake outputs only
+    input  logic                         port_open,  // gates the handshake outputs only
            lao_axi_if.slave              axi,
     input  logic            [NUM_CH-1:0] code_idle,
     output logic            [NUM_CH-1:0] code_busy,
@@ -140,7 +140,7 @@ module lao_rep_axi
   logic      [         1:0] bresp_q;
 
   assign aw_dec      = decode(axi.awaddr[19:3], axi.awlen, axi.awsize, axi.awburst);
-  assign axi.awready = awready_q && rst_n_port && rst_n;
+  assign axi.awready = awready_q && port_open;
   assign aw_fire     = axi.awvalid && axi.awready;
   assign code_busy   = busy_q;
 
@@ -168,7 +168,7 @@ module lao_rep_axi
     end
   end
 
-  assign axi.wready = wready_q && rst_n_port && rst_n;
+  assign axi.wready = wready_q && port_open;
   assign w_fire     = axi.wvalid && axi.wready;
 
   assign sec_we     = w_fire && wb_sec && !wb_err;
@@ -247,7 +247,7 @@ module lao_rep_axi
     if (wr_next == WR_RESP) bresp_q <= wb_err ? RESP_SLVERR : RESP_OKAY;
   end
 
-  assign axi.bvalid = bvalid_q && rst_n_port && rst_n;
+  assign axi.bvalid = bvalid_q && port_open;
   assign axi.bid    = wb_id;
   assign axi.bresp  = bresp_q;
 
@@ -279,7 +279,7 @@ module lao_rep_axi
   logic      [         1:0] rresp_q;
 
   assign ar_dec      = decode(axi.araddr[19:3], axi.arlen, axi.arsize, axi.arburst);
-  assign axi.arready = arready_q && rst_n_port && rst_n;
+  assign axi.arready = arready_q && port_open;
   assign ar_fire     = axi.arvalid && axi.arready;
   assign r_fire      = axi.rready && axi.rvalid;
 
@@ -347,7 +347,7 @@ module lao_rep_axi
     end
   end
 
-  assign axi.rvalid = rvalid_q && rst_n_port && rst_n;
+  assign axi.rvalid = rvalid_q && port_open;
   assign axi.rid    = rb_id;
   assign axi.rdata  = rb_data;
   assign axi.rresp  = rresp_q;

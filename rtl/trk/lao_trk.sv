@@ -56,9 +56,10 @@ module lao_trk
   lao_reset #(
     .STAGES(2)
   ) u_reset (
-    .clk     (clk),
-    .rst_n_in(rst_n),
-    .rst_n   (rst_n_q)
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n    (rst_n_q),
+    .port_open()
   );
 
   assign push = dump_in.valid && dump_in.ready;
