@@ -32,6 +32,7 @@ module lao_acq_search
   localparam int unsigned B_W = 29;
   localparam int unsigned P_W = A_W + B_W;
   localparam int unsigned PH_W = 48;  // chips x 2^32, signed, during a correction
+  localparam int unsigned LEAD_SPLIT = 36;  // handoff time add, low part
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -356,6 +357,7 @@ module lao_acq_search
   logic signed [  PH_W-1:0] handoff_delay;
   logic                     capture_armed;
   logic        [       2:0] handoff_term;
+  logic                     lead_carry;
 
   assign peak_offset = $signed({1'b0, peak_bin}) - $signed({1'b0, half_bins});
 
@@ -549,11 +551,19 @@ module lao_acq_search
               ph_chip      <= (CHIP_W + 2)'(rt_chip);
               ph_frac      <= rt_frac;
               ph_sec       <= '0;
-              handoff_time <= smp_time + TIME_W'(HANDOFF_LEAD);
               state        <= S_HANDOFF_RATE;
+
+              // The 64-bit add of the lead is split over two cycles to keep it off the critical
+              // path. The upper part takes its carry in the next state, and until then only the
+              // low ELAPSED_W bits of the handoff time are read.
+              {lead_carry, handoff_time[LEAD_SPLIT-1:0]} <=
+                  {1'b0, smp_time[LEAD_SPLIT-1:0]} + (LEAD_SPLIT + 1)'(HANDOFF_LEAD);
+              handoff_time[TIME_W-1:LEAD_SPLIT] <= smp_time[TIME_W-1:LEAD_SPLIT];
             end
           end
           S_HANDOFF_RATE: begin
+            handoff_time[TIME_W-1:LEAD_SPLIT] <= handoff_time[TIME_W-1:LEAD_SPLIT] +
+                                                 (TIME_W - LEAD_SPLIT)'(lead_carry);
             elapsed   <= ELAPSED_W'(handoff_time - first_time);
             mul_a     <= A_W'(rate_step);
             mul_b     <= B_W'(peak_offset);
