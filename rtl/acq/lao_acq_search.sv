@@ -548,10 +548,10 @@ module lao_acq_search
           // handoff
           S_HANDOFF_WAIT: begin
             if (smp_take) begin
-              ph_chip      <= (CHIP_W + 2)'(rt_chip);
-              ph_frac      <= rt_frac;
-              ph_sec       <= '0;
-              state        <= S_HANDOFF_RATE;
+              ph_chip <= (CHIP_W + 2)'(rt_chip);
+              ph_frac <= rt_frac;
+              ph_sec <= '0;
+              state <= S_HANDOFF_RATE;
 
               // The 64-bit add of the lead is split over two cycles to keep it off the critical
               // path. The upper part takes its carry in the next state, and until then only the
@@ -562,14 +562,14 @@ module lao_acq_search
             end
           end
           S_HANDOFF_RATE: begin
+            elapsed <= ELAPSED_W'(handoff_time - first_time);
+            mul_a <= A_W'(rate_step);
+            mul_b <= B_W'(peak_offset);
+            mul_go <= 1'b1;
+            after_mul <= S_HANDOFF_FREQ;
+            state <= S_MUL_WAIT;
             handoff_time[TIME_W-1:LEAD_SPLIT] <= handoff_time[TIME_W-1:LEAD_SPLIT] +
                                                  (TIME_W - LEAD_SPLIT)'(lead_carry);
-            elapsed   <= ELAPSED_W'(handoff_time - first_time);
-            mul_a     <= A_W'(rate_step);
-            mul_b     <= B_W'(peak_offset);
-            mul_go    <= 1'b1;
-            after_mul <= S_HANDOFF_FREQ;
-            state     <= S_MUL_WAIT;
           end
           S_HANDOFF_FREQ: begin
             bin_rate  <= product[RATE_W-1:0];
