@@ -116,16 +116,18 @@ void stop_listening(Bench& bench) {
 }
 
 // LATE ACQUISITION HANDOFF
-// A detection on channel 14 is handed off once with the stream running, and once with the stream held
-// off and the record FIFO kept full by measurement records of every other channel. The held result
-// cannot be evaluated before the stream drains, which is well past the handoff sample less the start
-// lead, so the acquire must fail as handoff late and leave the channel IDLE. The acquisition record is
-// still sent in both cases and must match the acquisition model.
+// A detection on channel 14 is handed off once with the stream running, and once with the evaluator
+// held. For the held case the stream is held off, measurement records of most other channels fill the
+// FIFO, and releases of idle channels are posted before the search ends until a queue is full. The
+// result should then be taken only after the stream drains, well past the handoff sample less the
+// start lead, so the acquire must fail as handoff late and leave the channel IDLE.
 
 constexpr double kSampleRate = 120e6;
 constexpr uint32_t kAcqCodeLen = 1022;
 constexpr int32_t kBinStep = 116499;
 constexpr unsigned kHandoffChan = 14;
+constexpr unsigned kHeldReleases = 3;
+constexpr unsigned kMaxReleases = 600;
 
 struct HandoffSetup {
   lao::ChannelCodes codes;
@@ -168,8 +170,8 @@ void shadow_settings(Bench& bench, unsigned chan, const lao::ChannelSettings& s)
   bench.write_ok(base + LAO_CH_PULL_IN, s.pull_in);
 }
 
-// Stages the search, aided on the signal's true phase and Doppler.
-void stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGenerator& generator) {
+// Stages the search, aided on the signal's true phase and Doppler, and gives the code rate.
+uint32_t stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGenerator& generator) {
   const uint64_t at = bench.samples.sent + 100;
   const lao::NcoStart truth = generator.nco_start(at);
   Search search;
@@ -188,6 +190,7 @@ void stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGenerator
   }
   stage_search(bench, kHandoffChan, search, kAcqCodeLen, setup.settings.sec_len, truth.carr_freq,
                truth.code_rate, kBinStep, static_cast<uint32_t>(first), sec_phase, true);
+  return truth.code_rate;
 }
 
 uint64_t handoff_on_time(Bench& bench) {
@@ -280,8 +283,15 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
   attach(bench, nullptr, &generator);
   const unsigned compared = bench.acq.compared();
   const unsigned mismatches = bench.acq.mismatches();
+  const uint32_t drops_before = bench.read(LAO_DROP_ACQ);
 
-  // every other channel runs open loop and sends measurement records
+  // idle channels for the releases
+  std::vector<unsigned> idle;
+  for (unsigned chan = bench.build.channels(); chan-- > 0 && idle.size() < kHeldReleases;) {
+    if (chan != kHandoffChan) idle.push_back(chan);
+  }
+
+  // the other channels run open loop and send measurement records
   lao::ChannelSettings filler;
   tests::open_loop(filler);
   filler.code_len = 65;
@@ -289,18 +299,16 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
   filler.n_int = 1;
   filler.code_rate = rate_for(65, 1, 4200);
   filler.start = 600;
-  std::vector<unsigned> fillers;
   for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
-    if (chan == kHandoffChan) continue;
+    if (chan == kHandoffChan || std::find(idle.begin(), idle.end(), chan) != idle.end()) continue;
     tests::write_settings(bench, chan, filler);
     bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
     bench.command(chan, LAO_OP_TRACK_JOINT, 0x40, Expect::accepted());
-    fillers.push_back(chan);
   }
   bench.samples.spacing = 3;
   bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the command");
 
-  stage_handoff(bench, setup, generator);
+  const uint32_t code_rate = stage_handoff(bench, setup, generator);
   bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
   const uint64_t posted = bench.cycle;
   bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB2, Expect::failed(kReasonHandoffLate));
@@ -308,13 +316,33 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
   bench.wait_for([&] { return LAO_STATE_STATE(state_word(bench, kHandoffChan)) == LAO_ACQUIRING; }, 4000,
                  "channel ACQUIRING");
 
-  // hold the stream off and keep the FIFO full with measurement records
+  // hold the stream off until measurement records are dropped
   const uint64_t saved_stall = bench.stall_limit;
   bench.stall_limit = 100000000;
   bench.sink.ready_probability = 0.0;
   const uint64_t hold_from = bench.samples.sent;
   const uint64_t hold_samples = search_cycles / 3 + 40000;
   for (uint64_t at = hold_from + 50; at < hold_from + hold_samples; at += 1100) bench.samples.strobe_samples.insert(at);
+  bench.wait_for([&] { return bench.read(LAO_DROP_MEAS) > 0; }, search_cycles / 2, "a dropped measurement record");
+  bench.check((bench.read(LAO_ACQ_STATUS) & 1) != 0, "late handoff: the search ended before the FIFO filled");
+
+  // Releases of idle channels are posted until a queue refuses one. Status records may have space
+  // of their own in the FIFO, so only a refused CMD write shows that commands are held.
+  unsigned posted_releases = 0;
+  bool refused = false;
+  while (!refused && posted_releases < kMaxReleases) {
+    const unsigned chan = idle[posted_releases % idle.size()];
+    const uint8_t tag = static_cast<uint8_t>(0x60 + posted_releases % 32);
+    refused = bench.command(chan, LAO_OP_RELEASE, tag, Expect::done()) != 0;
+    if (!refused) ++posted_releases;
+  }
+  bench.note("late handoff: %u releases taken before a queue was full, at sample %llu", posted_releases,
+             static_cast<unsigned long long>(bench.samples.sent));
+  bench.check(refused, "late handoff: %u releases taken and none refused, so no command was held",
+              posted_releases);
+  bench.check((bench.read(LAO_ACQ_STATUS) & 1) != 0, "late handoff: the search ended before the evaluator waited");
+
+  // wait for the search to end
   const uint64_t search_end = posted + search_cycles / 2;
   bool searched = false;
   while (bench.cycle < posted + 3 * search_cycles + 200000) {
@@ -328,39 +356,50 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
   const uint64_t result_sample = bench.samples.sent;
   bench.wait_for([&] { return bench.samples.sent >= result_sample + 1500; }, 20000, "samples past the result");
   const uint32_t dropped = bench.read(LAO_DROP_MEAS);
-  bench.check(dropped > 0, "late handoff: no measurement record dropped, so the FIFO never filled");
   bench.check(results.empty(), "late handoff: acquisition record sent with the stream held");
+
+  // release the stream
   const uint64_t released_at = bench.samples.sent;
   bench.samples.strobe_samples.clear();
   bench.sink.ready_probability = 1.0;
-
-  bench.wait_for([&] { return !results.empty(); }, 50000, "the acquisition record");
   bench.wait_for([&] { return bench.records.pending(kHandoffChan) == 0; }, 50000, "the acquire completion");
-  bench.stall_limit = saved_stall;
-  bench.check(results.size() == 1, "late handoff: %zu acquisition records, expected 1", results.size());
-  if (!results.empty()) {
-    const AcqRecord& record = results.front();
-    bench.check(record.detected && record.tag == 0xB2, "late handoff: record detected %u tag 0x%02x",
-                record.detected, record.tag);
-    bench.note("late handoff: handoff sample %llu, stream released at sample %llu, %u measurements dropped",
-               static_cast<unsigned long long>(record.time_at), static_cast<unsigned long long>(released_at),
-               dropped);
-    bench.check(released_at + kStartLead > record.time_at,
-                "late handoff: stream released at sample %llu, handoff at %llu is not late", 
-                static_cast<unsigned long long>(released_at), static_cast<unsigned long long>(record.time_at));
-    // a channel started by the handoff would have dumped within two code periods
-    const uint64_t period =
-        static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(record.code_rate, 1)));
-    const uint64_t until = std::max(record.time_at, bench.samples.sent) + 2 * period + 500;
-    bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "samples past the handoff");
+  for (unsigned chan : idle) {
+    bench.wait_for([&] { return bench.records.pending(chan) == 0; }, 50000, "the release completions");
   }
+  bench.stall_limit = saved_stall;
+
+  // a channel started by the handoff would have dumped within two code periods
+  const uint64_t period = static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(code_rate, 1)));
+  uint64_t until = bench.samples.sent;
+  for (const AcqRecord& record : results) until = std::max(until, record.time_at);
+  until += 2 * period + 500;
+  bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "samples past the handoff");
   detach(bench);
   bench.run(3000);
   stop_listening(bench);
 
-  bench.check(bench.acq.compared() == compared + 1 && bench.acq.mismatches() == mismatches,
+  // acquisition record sent or dropped, never both
+  const uint32_t drops = bench.read(LAO_DROP_ACQ) - drops_before;
+  bench.note("late handoff: stream held from sample %llu to %llu, %u measurements and %u acquisition records dropped",
+             static_cast<unsigned long long>(hold_from), static_cast<unsigned long long>(released_at), dropped,
+             drops);
+  bench.check(dropped > 0, "late handoff: no measurement record dropped, so the FIFO never filled");
+  bench.check((results.size() == 1 && drops == 0) || (results.empty() && drops == 1),
+              "late handoff: %zu acquisition records seen and DROP_ACQ up by %u, expected exactly one of the two",
+              results.size(), drops);
+  if (results.size() == 1) {
+    const AcqRecord& record = results.front();
+    bench.check(record.detected && record.tag == 0xB2, "late handoff: record detected %u tag 0x%02x",
+                record.detected, record.tag);
+    bench.check(released_at + kStartLead > record.time_at,
+                "late handoff: stream released at sample %llu, handoff at %llu is not late",
+                static_cast<unsigned long long>(released_at), static_cast<unsigned long long>(record.time_at));
+  }
+  bench.check(bench.acq.compared() == compared + results.size() && bench.acq.mismatches() == mismatches,
               "late handoff: %u acquisition records compared with the model, %u mismatches",
               bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+
+  // acquire failed late, channel left idle
   const auto& status = bench.records.status[kHandoffChan];
   bench.check(status.size() == 1 && status.back().tag == 0xB2 && status.back().completion == LAO_FAILED &&
                   status.back().reason == kReasonHandoffLate,
@@ -376,7 +415,6 @@ void handoff_late(Bench& bench, uint64_t search_cycles) {
               "late handoff: STATE 0x%05x, expected IDLE with no command in flight", state);
   bench.check(bench.records.dumps[kHandoffChan].empty(), "late handoff: channel %u sent %zu dumps", kHandoffChan,
               bench.records.dumps[kHandoffChan].size());
-  bench.check(bench.read(LAO_DROP_ACQ) == 0, "late handoff: DROP_ACQ %u", bench.read(LAO_DROP_ACQ));
   tests::drain_commands(bench, 0xEE);
 }
 
