@@ -586,7 +586,8 @@ A few further rules complete the command behaviour.
   counts as ahead, also across a wrap of the receiver time. Otherwise the acquire fails as handoff
   late (reason 8), the channel returns to IDLE, nothing is armed in the NCO unit, and the
   acquisition record is sent as for any other result. A result that waits long for the evaluator,
-  for example behind many commands or with the output stream held off, ends this way.
+  for example behind many commands, ends this way. A status record that waits for space holds
+  only its own channel, so a held output stream alone does not delay a result.
 * A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 
 Parameter classes
