@@ -19,7 +19,9 @@ bind lao_trk lao_trk_chk #(
   .overflow  (overflow)
 );
 
-bind lao_trk_cordic lao_trk_cordic_chk u_cordic_chk (
+bind lao_trk_cordic lao_trk_cordic_chk #(
+  .MAG_W(MAG_W)
+) u_cordic_chk (
   .clk      (clk),
   .rst_n    (rst_n),
   .out_valid(out_valid),
@@ -27,6 +29,7 @@ bind lao_trk_cordic lao_trk_cordic_chk u_cordic_chk (
 );
 
 bind lao_trk_core lao_trk_disc_chk #(
+  .MAG_W   (MAG_W),
   .NUM_MAGS(NUM_CORDIC_OPS)
 ) u_disc_chk (
   .clk  (clk),

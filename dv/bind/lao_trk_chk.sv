@@ -180,9 +180,9 @@ module lao_trk_chk
 endmodule
 
 // Magnitude bound of the loop CORDIC, on which the code discriminator relies.
-module lao_trk_cordic_chk
-  import lao_trk_pkg::*;
-(
+module lao_trk_cordic_chk #(
+  parameter int unsigned MAG_W = 44
+) (
   input logic             clk,
   input logic             rst_n,
   input logic             out_valid,
@@ -204,9 +204,8 @@ module lao_trk_cordic_chk
 endmodule
 
 // Magnitudes read by the code discriminator, which must keep within the CORDIC bound.
-module lao_trk_disc_chk
-  import lao_trk_pkg::*;
-#(
+module lao_trk_disc_chk #(
+  parameter int unsigned MAG_W    = 44,
   parameter int unsigned NUM_MAGS = 7
 ) (
   input logic             clk,
