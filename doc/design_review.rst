@@ -195,14 +195,22 @@ documents only. Each row still open in this release is also a known issue in the
      - Fixed. The gate closes in the cycle in which the evaluation begins and stays closed while
        the evaluator serves the channel. The window was an acquire waiting for the engine, which
        had left its queue and was not yet in flight (interface specification, Where requests meet).
-     - ``test-ctl-code-gate``, the control checker's assertions on the gate
+     - ``test-ctl-code-gate``, the control checker's assertions on the gate,
+       ``test-top-review-code-eval``
    * - A ``CMD`` write with only some byte strobes set has no specified outcome.
      - low
      - Fixed. Such a write answers SLVERR and queues no command (interface specification, Channel
        pages).
-     - ``test-ctl-cmd-strobes``
+     - ``test-ctl-cmd-strobes``, ``test-top-review-cmd-strobe``
    * - The longest acquisition search was stated as under 3.5 x 10^8 cycles, while eight steps of 256
        passes plus the captures come to 3.52 x 10^8.
      - low
      - The bound is corrected to 3.6 x 10^8 cycles. The handoff range argument still holds.
      - document only
+   * - A time load while an acquisition search runs moves the receiver time between the capture
+       start t0 and the handoff sample, so the bin term of the handoff, which uses ``time_at - t0``,
+       mixes two time bases and can hand off a wrong code phase.
+     - high
+     - Open. The outcome must be specified, for example the search ends without a handoff or the
+       handoff fails as late.
+     - none yet
