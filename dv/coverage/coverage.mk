@@ -32,9 +32,9 @@ COV_WITH_TEST := $(filter test,$(MAKECMDGOALS))
 
 COV_UNIT_STEPS := $(addprefix cov-unit-,$(COV_UNIT_TESTS))
 COV_TOP_STEPS   = $(addprefix cov-top-,$(COV_TOP_TESTS))
+COV_TOP_RULES  := $(sort $(TOP_TESTS) $(REVIEW_TESTS) $(REVIEW_COV_TESTS))
 
-.PHONY: coverage coverage-default coverage-builds $(COV_UNIT_STEPS) $(addprefix cov-top-,$(TOP_TESTS) \
-        $(REVIEW_TESTS))
+.PHONY: coverage coverage-default coverage-builds $(COV_UNIT_STEPS) $(addprefix cov-top-,$(COV_TOP_RULES))
 
 # The default build's report checks the command cross and the test plan's cover points as well,
 # and each other shipped build is measured on its own (below). Every step is a job of this make.
@@ -45,7 +45,7 @@ $(COV_UNIT_STEPS): cov-unit-%: $(if $(COV_WITH_TEST),run-test-%)
 	$(call cov_refresh,$(call cov_unit_data,$*),test-$*,$(RTL_DIR)/common $(RTL_DIR)/$(call cov_unit_dir,$*))
 $(foreach t,$(COV_UNIT_TESTS),$(if $(TEST_NEEDS_$(t)),$(eval cov-unit-$(t): | $(TEST_NEEDS_$(t)))))
 
-$(addprefix cov-top-,$(TOP_TESTS) $(REVIEW_TESTS)): cov-top-%: $(TOP_COV_DIR)/Vlao_top
+$(addprefix cov-top-,$(COV_TOP_RULES)): cov-top-%: $(TOP_COV_DIR)/Vlao_top
 	@$(call cov_refresh,$(call cov_top_data,$*),cover-$*,$(RTL_DIR))
 
 coverage-default: $(TOP_COV_DIR)/Vlao_top $(COV_UNIT_STEPS) $(COV_TOP_STEPS)
