@@ -85,6 +85,12 @@ A failed, undecided or timed-out task fails the target. Each task keeps its log 
        arrival order, so no dump is lost or duplicated between the dump buffers and the loop
        processor.
      - The RAM is read as a plain array (``LAO_RAM_ARRAY``).
+   * - ``trk_cordic``
+     - ``lao_trk_cordic``
+     - Every valid magnitude output stays below 2^(MAG_W-1) for any pair of 40-bit tap sums. The
+       induction closes on a bound per micro-rotation stage, and the cover task reaches a magnitude
+       above 2^40.
+     - none
    * - ``trk_bound``
      - ``lao_trk_core``, 2 channels, bounded
      - No loop update comes more than 400 cycles after its dump reached the queue head. The
@@ -116,9 +122,14 @@ which have no checker counterpart yet:
 * ``lao_ctl_chk``: the order of the entries within a channel queue and the count step.
 * ``lao_nco_chk``: the channel of an answer matching its request.
 
-The ``rep_axi`` proof covers the loader side of the code ownership handshake only. The control side,
-which must take a channel out of IDLE only after dropping ``code_idle`` and while ``code_busy`` is
-low, is neither proved nor asserted in ``lao_ctl_chk``.
+The ``fifo_flops``, ``fifo_ram`` and ``trk_queue`` harnesses share one tracked-item module,
+``lao_fv_tracker``, which holds the reference count, the tracked item and the checks of order and
+exactly-once delivery.
+
+The ``rep_axi`` proof covers the loader side of the code ownership handshake only. The control side
+is asserted in ``lao_ctl_chk`` but not proved: no burst may be open when an evaluation of the channel
+begins, the channel's code-write gate stays closed from then until the channel is IDLE again with no
+command under evaluation, and no code write is accepted into the channel in that time.
 
 Coverage
 --------
@@ -179,23 +190,23 @@ points present in its own data.
      - lines
      - branches
    * - ``default``
-     - 92.8 % (832 of 897)
-     - 97.1 % (1210 of 1246)
+     - 92.9 % (847 of 912)
+     - 97.1 % (1212 of 1248)
    * - ``no_acq``
-     - 91.0 % (651 of 715)
-     - 97.6 % (917 of 940)
+     - 91.4 % (667 of 730)
+     - 97.6 % (919 of 942)
    * - ``no_data``
-     - 92.6 % (825 of 891)
-     - 97.0 % (1185 of 1222)
+     - 92.8 % (841 of 906)
+     - 97.1 % (1188 of 1224)
    * - ``no_vevl``
-     - 92.6 % (825 of 891)
-     - 97.1 % (1187 of 1222)
+     - 92.8 % (841 of 906)
+     - 97.2 % (1190 of 1224)
    * - ``one_engine``
-     - 92.3 % (824 of 893)
-     - 96.9 % (1188 of 1226)
+     - 92.5 % (840 of 908)
+     - 97.0 % (1191 of 1228)
 
-The command cross has 68 of 68 bins hit. 17 of the 19 cover points of the test plan are hit.
-CP_LOSS and CP_CANCEL_COMMITTED are not, and both are known issues.
+The command cross has 68 of 68 bins hit, and all 19 cover points of the test plan are hit, CP_LOSS
+by ``top-cover-loss`` and CP_CANCEL_COMMITTED by ``top-cover-cancel``.
 
 Acceptance
 ----------
@@ -452,6 +463,46 @@ the tests, and the RTL was not changed.
   bit-exact model agreed with the engine on every result. The search now sums four periods, which
   gives a ratio of 9 or more at every capture position tried.
 
+Top-level rule and cover tests
+------------------------------
+
+These tests drive the ports only and take their expected values from the models and the rules of
+the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it checks
+   * - ``top-review-handoff-late``
+     - An on-time handoff completes done and the started channel's dumps match the model. The late
+       half holds the output stream and fills idle channels' queues, then expects the acquire to
+       fail with reason 8. It fails, because a held stream does not delay the evaluator (see the
+       known issues), so only the on-time half is a result.
+   * - ``top-review-code-eval``
+     - Code bursts at cycle offsets from -8 to +40 around the ``CMD`` write of a track-joint or an
+       acquire on one IDLE channel, with short and long bursts and with releases of other channels
+       ahead. Each burst is answered OKAY and read back whole, or SLVERR with the old code whole,
+       and the channel's dumps or acquisition record match the model run on the code read back.
+   * - ``top-review-cmd-strobe``
+     - ``CMD`` writes with strobes 0x0 to 0xE answer SLVERR and leave ``CPL_COUNT``, ``LAST_STATUS``
+       and the stream unchanged, and a full-strobe write then acts normally.
+   * - ``top-cover-loss``
+     - Two channels lock at 75 dB-Hz, then the signal is replaced by noise. Dumps, measurement
+       records and every lock and loss event match the loop model, and each channel loses lock and
+       returns to PULL_IN (cover point CP_LOSS).
+   * - ``top-cover-cancel``
+     - 96 pairs of retunes with the first write stepped one cycle at a time across the commit
+       boundary. A first retune completes done exactly when its frequency took effect and
+       superseded otherwise, ahead of the second (cover point CP_CANCEL_COMMITTED).
+   * - ``top-review-rates-20``
+     - A search at 20 Msps without a halfband stage detects and hands off bit-exact with the model,
+       now that the rate check allows one decimated sample per chip.
+
+The acceptance tests also check the C/N0, state and mode of every measurement record against the
+loop model's reports and the mode commanded for each generation.
+
 Mutants
 -------
 
@@ -580,7 +631,7 @@ Directed scenarios
 The scenarios reuse the harness of their unit test (bus drivers, behavioural neighbours and the
 reference model) and add their own sequence.
 
-``tb_ctl.sv`` has three. The receiver time starts 512 samples before a carry into its upper word.
+``tb_ctl.sv`` has six. The receiver time starts 512 samples before a carry into its upper word.
 
 * ``time-capture``: ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the
   ``TIME_LO`` read, also across the carry into the upper word, and ``TIME_HI`` must not move between
@@ -590,6 +641,14 @@ reference model) and add their own sequence.
   ``DROP_EVENT``.
 * ``cancel-commit``: the behavioural NCO answers a cancel of an armed item as committed in the cycle
   of the commit notice. A retune caught this way must complete as done and a start as superseded.
+* ``handoff-late``: acquisition results are offered with handoff samples on both sides of each limit
+  of the start window, across a wrap of the receiver time, and behind a stalled evaluator. A late
+  one must fail with reason 8, leave the channel IDLE and arm nothing.
+* ``code-gate``: code bursts are started at swept offsets from the ``CMD`` write of a start or an
+  acquire on the same channel. Each must be written whole before the command takes effect or be
+  refused with no beat written.
+* ``cmd-strobes``: ``CMD`` writes with each partial strobe must answer SLVERR and queue nothing,
+  even into a full queue.
 
 ``tb_acq.sv`` has two besides the search of ``test-acq``.
 
@@ -602,6 +661,10 @@ reference model) and add their own sequence.
   where no kept cell lies outside the peak zone. A full search never leaves the tracker in that state
   at decision time.
 
+The search of ``test-acq`` also runs a detecting search at the code rate of a 20 Msps input without
+a halfband stage, and bit-exact searches at the highest legal rates with no stage and with two
+stages. Two range cases sit exactly on the rate limit.
+
 Survivors
 ~~~~~~~~~
 
@@ -610,10 +673,13 @@ read together with a valid bit that resets to 0, so the mark never reaches a por
 next-state functions of paired registers, and these differ under reset, so it can not prove a change
 of a reset value. No eqy run was made for these rows.
 
-``trk-001`` survives without a test, a proof or a waiver, and is listed in ``dv/known_issues.txt``.
-It truncates a CORDIC magnitude by one bit, and the magnitude of a 40-bit tap sum stays below 2^41,
-so the top bit is never set. The argument rests on the values a register can reach from reset, which
-eqy does not track, so the row needs a sequential equivalence check from reset.
+``trk-001`` truncates a CORDIC magnitude by one bit. It is settled by two proofs run from one
+target, ``eqy-trk-001``. The ``trk_cordic`` proof, run on the mutated copy, shows that every CORDIC
+magnitude stays below 2^(MAG_W-1) for any 40-bit tap sum. eqy then proves ``lao_trk_disc`` with the
+mutation equal to the original through a wrapper whose magnitude inputs are MAG_W - 1 bits wide, so
+the dropped bit is 0. The discriminator reads its magnitudes from result registers that only the
+CORDIC writes, which is asserted in simulation (``lao_trk_cordic_chk`` and ``lao_trk_disc_chk``)
+but not proved. Both halves were seen to fail on copies where the bound does not hold.
 
 ``rep-002`` and ``ctl-001`` each add one pass to a loop that then writes past the end of an array,
 which has no effect, and eqy proves ``lao_rep_engine`` and ``lao_ctl_pick`` equal to the original.
@@ -621,8 +687,7 @@ which has no effect, and eqy proves ``lao_rep_engine`` and ``lao_ctl_pick`` equa
 Results
 ~~~~~~~
 
-The last ``make mutants`` run gave 25 kills, 2 equivalence proofs, 2 waived survivors and 1 open
-survivor (``trk-001``).
+The last ``make mutants`` run gave 25 kills, 3 equivalence proofs and 2 waived survivors.
 
 .. list-table:: Outcome of every row
    :header-rows: 1
@@ -634,17 +699,17 @@ survivor (``trk-001``).
      - outcome
    * - ``intake-001``
      - control
-     - ``intake/lao_intake.sv:72``
+     - ``intake/lao_intake.sv:73``
      - ``test-intake``
      - killed
    * - ``intake-002``
      - control
-     - ``intake/lao_intake.sv:138``
+     - ``intake/lao_intake.sv:139``
      - ``test-intake``
      - survived (waived)
    * - ``intake-003``
      - control
-     - ``intake/lao_intake.sv:75``
+     - ``intake/lao_intake.sv:76``
      - ``test-intake``
      - survived (waived)
    * - ``nco-001``
@@ -654,12 +719,12 @@ survivor (``trk-001``).
      - killed
    * - ``nco-002``
      - datapath
-     - ``nco/lao_nco_lane.sv:202``
+     - ``nco/lao_nco_lane.sv:209``
      - ``test-nco-mut``
      - killed
    * - ``nco-003``
      - datapath
-     - ``nco/lao_nco_lane.sv:241``
+     - ``nco/lao_nco_lane.sv:248``
      - ``test-nco-mut``
      - killed
    * - ``rep-001``
@@ -685,8 +750,8 @@ survivor (``trk-001``).
    * - ``trk-001``
      - datapath
      - ``trk/lao_trk_disc.sv:52``
-     - ``test-trk-mut``
-     - survived
+     - ``eqy-trk-001``
+     - proved equivalent
    * - ``trk-002``
      - datapath
      - ``trk/lao_trk_ops.sv:172``
@@ -694,7 +759,7 @@ survivor (``trk-001``).
      - killed
    * - ``trk-003``
      - control
-     - ``trk/lao_trk_core.sv:384``
+     - ``trk/lao_trk_core.sv:401``
      - ``test-trk-mut``
      - killed
    * - ``trk-004``
@@ -704,12 +769,12 @@ survivor (``trk-001``).
      - killed
    * - ``trk-005``
      - control
-     - ``trk/lao_trk_core.sv:637``
+     - ``trk/lao_trk_core.sv:654``
      - ``test-trk-mut``
      - killed
    * - ``trk-006``
      - control
-     - ``trk/lao_trk_core.sv:545``
+     - ``trk/lao_trk_core.sv:562``
      - ``test-trk-mut``
      - killed
    * - ``acq-001``
@@ -719,27 +784,27 @@ survivor (``trk-001``).
      - killed
    * - ``acq-002``
      - datapath
-     - ``acq/lao_acq_search.sv:430``
+     - ``acq/lao_acq_search.sv:432``
      - ``test-acq-mut``
      - killed
    * - ``acq-003``
      - datapath
-     - ``acq/lao_acq_search.sv:91``
+     - ``acq/lao_acq_search.sv:92``
      - ``test-acq-mut``
      - killed
    * - ``acq-004``
      - control
-     - ``acq/lao_acq_search.sv:623``
+     - ``acq/lao_acq_search.sv:633``
      - ``test-acq-wrap-mut``
      - killed
    * - ``acq-005``
      - control
-     - ``acq/lao_acq.sv:120``
+     - ``acq/lao_acq.sv:122``
      - ``test-acq-mut``
      - killed
    * - ``acq-006``
      - control
-     - ``acq/lao_acq_search.sv:629``
+     - ``acq/lao_acq_search.sv:639``
      - ``test-acq-mut``
      - killed
    * - ``ctl-001``
@@ -749,7 +814,7 @@ survivor (``trk-001``).
      - proved equivalent
    * - ``ctl-002``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:418``
+     - ``ctl/lao_ctl_regs.sv:422``
      - ``test-ctl-time-capture-mut``
      - killed
    * - ``ctl-003``
@@ -759,26 +824,36 @@ survivor (``trk-001``).
      - killed
    * - ``ctl-004``
      - control
-     - ``ctl/lao_ctl_eval.sv:275``
+     - ``ctl/lao_ctl_eval.sv:283``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-005``
      - control
-     - ``ctl/lao_ctl_chan.sv:190``
+     - ``ctl/lao_ctl_chan.sv:191``
      - ``test-ctl-cancel-commit-mut``
      - killed
    * - ``ctl-006``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:332``
+     - ``ctl/lao_ctl_regs.sv:336``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-007``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:301``
+     - ``ctl/lao_ctl_regs.sv:305``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-008``
      - datapath
-     - ``ctl/lao_ctl_regs.sv:495``
+     - ``ctl/lao_ctl_regs.sv:499``
      - ``test-ctl-mut``
      - killed
+
+Runs behind the figures
+-----------------------
+
+The figures of this release come from two runs on its final RTL, on an 8-core machine with
+``JOBS=8``. ``make formal`` passed all 11 proofs in one run. ``make -k lint test elab coverage
+mutants`` took 28 minutes of wall clock in the other, with every check passing except the default
+build's coverage report, whose two cover point tests had no coverage step. After that rule was
+added, ``make coverage-default`` was run again in the same build folder and passed. ``.ci/run``
+itself was not run end to end.

@@ -84,9 +84,12 @@ acquisition engine hands code phase and Doppler to a channel. The reference flow
 
 ## Running
 
-`make lint test elab formal coverage mutants` is the check that CI runs (`.ci/run` installs what it
-needs and calls it). The release-length runs, synthesis, layout, equivalence and gate-level runs are
-outside it.
+`.ci/run` installs what CI needs and calls `make -k formal lint test elab coverage mutants`. When
+only check targets are named, make runs `JOBS` jobs side by side (the core count by default; give
+`JOBS=2` on a smaller machine). Every proof, test, coverage run and shared simulator build is one
+job, each harness is built once, and `-k` lets every check finish and report after a failure, which
+still fails the run. Results go to `build/logs/`. The release-length runs, synthesis, layout,
+equivalence and gate-level runs are outside CI.
 
 | target | what it does |
 | --- | --- |
@@ -97,8 +100,9 @@ outside it.
 | `make coverage` | line and branch coverage of the RTL in every shipped build, the command cross and the test plan's cover points |
 | `make mutants` | the mutant table (deliberate test bugs, applied to copies) run against its tests |
 | `make accept-full` | every acceptance use case at release length, `ACCEPT_JOBS` processes side by side |
-| `make synth`, `make synth-<unit>` | synthesis of the default build or of one unit at the ASAP7 slow corner |
+| `make synth`, `make synth-<unit>`, `make synth-reduced` | synthesis of the default build, of one unit, or of the one-engine build without acquisition, at the ASAP7 slow corner |
 | `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners, and equivalence of the routed netlist with the RTL |
+| `make gate-sim` | the synthesized intake and reduced-build netlists started from X in the simulator |
 
 ## Measured results
 
@@ -110,64 +114,72 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 54 registered tests, 53 pass and `top-review-rates-20` fails as a known issue: unit tests of every unit, top-level functional, reset and design review tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
-| formal | 10 proofs: 9 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, NCO answer bound, slot sequence once per sample, code ownership, loop queue exactly once in order), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
-| coverage | default build: lines 92.8 % (832 of 897), branches 97.1 % (1210 of 1246); no_acq 91.0 % and 97.6 %; no_data 92.6 % and 97.0 %; no_vevl 92.6 % and 97.1 %; one_engine 92.3 % and 96.9 %; 68 of 68 command cross bins; 17 of 19 test plan cover points (CP_LOSS and CP_CANCEL_COMMITTED missed, see Known issues) | `make coverage` |
-| mutants | 30 rows (deliberate test bugs on copies): 25 killed, 2 proved equivalent, 2 waived, 1 surviving (`trk-001`, see Known issues) | `make mutants` |
-| 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact (shortened length) | `make test-top-dumps`, `make test-accept-load` |
+| tests | 62 registered tests, 61 pass and `top-review-handoff-late` fails in its late half as a known issue: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
+| formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, NCO answer bound, slot sequence once per sample, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
+| coverage | default build: lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
+| mutants | 30 rows (deliberate test bugs on copies): 25 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
+| 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
 | lock at 35 dB-Hz, models | 8 of 8 seeds lock at dump 32 (at dump 64 with the carrier phase 0.4 cycle off), no loss; noise alone 0 of 8; no false lock window on a side peak | `make model-lock` |
 | joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was not completed | `make test-accept-jitter`, `make accept-jitter-full` |
 | side-peak recovery | 3 of 3 corrected (shortened). At release length 20 of 20 were corrected within 100 dumps on an earlier RTL revision, before the registered reset and the new lock detector, and that run was not repeated | `make test-accept-sidepeak` |
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; the release length (50 + 50 trials) was not completed | `make test-accept-acq`, `make accept-acq-full` |
-| synthesis, full default design, ASAP7 slow corner | 904,763 cells, 217,413 registers, 134 RAM macros; worst slack -224.6 ps with ideal clocks and unbuffered wires (NCO lane state and loop sequencer paths), +5 ps by the synthesis tool's own layout estimate | `make synth` |
-| synthesis per unit, ideal clocks | intake +321.1 ps (3,332 cells), nco +32.2 ps (149,957), rep +9.6 ps (181,997), corr +61.6 ps (230,877), trk +89.5 ps (58,232, 59 macros), ctl +2.3 ps (161,929, 20 macros), acq +5.2 ps (113,598, 32 macros), each at full size | `make synth-<unit> BLOCK_PARAMS_<unit>=` |
+| acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
+| synthesis, full default design, ASAP7 slow corner | 907,626 cells, 218,829 registers, 134 RAM macros; worst slack -399.4 ps with ideal clocks and unbuffered wires, on the control evaluator's path from its round-robin pick to the channels' code-write gate flops, +10 ps by the synthesis tool's own layout estimate | `make synth` |
+| synthesis per unit, ideal clocks | trk +211.9 ps (56,985 cells, 59 macros) and acq +1.4 ps (113,563 cells, 32 macros) on this RTL; nco -117.2 ps (153,889 cells) on input-port paths of the time load and the start-time compare; earlier revisions: intake +321.1 ps (3,332), rep +9.6 ps (181,997), corr +61.6 ps (230,877), ctl +2.3 ps (161,929, 20 macros), each at full size | `make synth-<unit> BLOCK_PARAMS_<unit>=` |
+| synthesis, one engine without acquisition | -136.2 ps with ideal clocks (NCO sequencer paths), +34 ps by the synthesis tool's own layout estimate | `make synth-reduced` |
+| gate level | the synthesized intake and reduced-build (177,190 cells) netlists leave reset from X with every control output known and pass their register test | `make gate-sim` |
 | layout, intake | setup +527.9 ps and hold +25.9 ps (slow), setup +1402.2 ps and hold +8.9 ps (fast), no router DRC, routed netlist proved equal to the RTL | `make pnr-intake`, `make equiv-pnr-intake` |
-| layout, nco at one engine | setup +149.0 / hold +19.1 ps (slow), +305.1 / +9.2 ps (fast), no DRC, proved equal | `make pnr-nco`, `make equiv-pnr-nco` |
-| layout, rep at one engine | setup +98.2 / hold +23.6 ps (slow), +270.0 / +9.7 ps (fast), no DRC, proved equal | `make pnr-rep`, `make equiv-pnr-rep` |
+| layout, nco at one engine | setup +149.0 / hold +19.1 ps (slow), +305.1 / +9.2 ps (fast), no DRC, proved equal (earlier revision) | `make pnr-nco`, `make equiv-pnr-nco` |
+| layout, rep at one engine | setup +98.2 / hold +23.6 ps (slow), +270.0 / +9.7 ps (fast), no DRC, proved equal (earlier revision) | `make pnr-rep`, `make equiv-pnr-rep` |
 | layout, corr at one engine | setup +496.0 / hold +33.3 ps (slow), +994.8 / +9.4 ps (fast), no DRC, proved equal | `make pnr-corr`, `make equiv-pnr-corr` |
-| layout, trk at one engine | setup +439.3 / hold +28.4 ps (slow), +956.1 / +7.5 ps (fast), no DRC; equivalence not run | `make pnr-trk` |
-| layout, acq at full size | setup +45.3 ps (slow) and +179.3 ps (fast), no DRC, hold -60.6 ps (slow) and -61.6 ps (fast) on `rst_n` paths; equivalence not run | `make pnr-acq` |
-| layout, ctl at one engine | not closed: 358 router DRC violations between the output FIFO register-file macros | `make pnr-ctl` |
+| layout, trk at one engine | setup +440.7 / hold +43.8 ps (slow), +1101.9 / +5.7 ps (fast), no DRC; equivalence inconclusive | `make pnr-trk`, `make equiv-pnr-trk` |
+| layout, acq at full size | setup +24.4 / hold +60.1 ps (slow), setup +181.9 / hold -17.3 ps (fast), 376 router DRC violations; equivalence not completed (second attempt) | `make pnr-acq`, `make equiv-pnr-acq` |
+| layout, ctl at one engine | not closed: 358 router DRC violations between the output FIFO register-file macros (second attempt, earlier revision) | `make pnr-ctl` |
 
-Unit figures were measured on each unit's own branch of the work before the units were merged, and
-the nco layout is of a revision before its last one-hot fix. The RTL is 12,921 lines in 78 files, with 12 macro pin lists.
+The nco, rep and ctl layouts and the rep, corr, intake and ctl unit synthesis figures are of earlier
+revisions of those units and were not repeated on this RTL.
 
 ## Known issues
 
 The checks below fail, were not run, or hold only in part. Failing checks that still run in CI are
 also listed in `dv/known_issues.txt`, which keeps them from failing the run while printing them.
-Because of the open items marked as possible corruption or hang, this is not declared release 1.0.
+This is not declared release 1.0: the design does not meet its clock in full-design synthesis, two
+blocks do not close layout, the release-length runs were not completed, and a time load during an
+acquisition search has no specified outcome.
 
-- Possible corruption, open: an acquisition handoff whose result waits longer than the 256-sample
-  handoff lead (23 channels starting on one boundary with retunes queued, or the stream held off)
-  has no specified outcome and may start the channel on a passed sample. A code write accepted a
-  few cycles after the evaluation of a start on the same idle channel has begun is neither refused
-  nor waited for. Both are open findings of the design review (`doc/design_review.rst`), with no
-  test yet.
-- A `CMD` write with only some byte strobes set has no specified outcome (design review).
+- A time load while an acquisition search runs has no specified outcome. The handoff's bin term
+  uses `time_at - t0`, where the handoff sample is taken after the load and the capture start
+  before it, so the handed-off code phase can be wrong. This was found by reading the arithmetic,
+  with no test yet.
+- `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). Holding
+  the output stream does not delay the evaluator, because a waiting status record holds only its
+  own channel, so the test's handoff is on time and completes done. The late-handoff rule is
+  checked at the unit level (`make test-ctl-handoff-late`), and a top-level route to a late
+  evaluation through a backlog of commands has not been built.
 - Release-length acceptance runs were not completed: joint tracking (`make accept-jitter-full`,
   about 10 hours on a free 8-core machine) and aided acquisition (`make accept-acq-full`, about 28
-  hours with three jobs). Both were started and stopped before any process ended. The side-peak
-  release figure in the table is from an earlier RTL revision.
-- `test-top-review-rates-20` fails: the range check of the acquisition arithmetic refuses every
-  search below 20.46 Msps, so acquisition at the lowest sample rate of the requirements is
-  impossible as specified. The test stays in and is listed in `dv/known_issues.txt`.
+  hours with three jobs). Both were started in an earlier revision and stopped before any process
+  ended. The side-peak release figure in the table is from an earlier RTL revision.
 - Below 40 dB-Hz the side-peak monitor does not reliably see a side peak, so a channel holding on
   one can be reported locked (seen in 1 of 4 development runs at 35 dB-Hz, outside `make model-lock`).
-- Synthesis of the full default design misses the clock by 224.6 ps with ideal clocks (NCO lane state
-  and loop sequencer paths) although each unit meets it alone (best of two attempts, `make synth`).
-  Control meets by only 2.3 ps, and repeated runs of one unit moved by up to 190 ps.
+- Synthesis of the full default design misses the clock (-399.4 ps with ideal clocks on the control evaluator's path from its round-robin pick to the channels' code-write gate flops, which the code-write gate fix lengthened; -130.3 ps was measured on an intermediate revision), after three attempts, and runs
+  of the same RTL move by 100 to 200 ps. The nco unit alone misses by 117.2 ps on the time load
+  input path and the start-time compare, and acq meets by only 1.4 ps.
 - Layout: control at one engine does not route (358 DRC violations at the output FIFO register-file
   macros, best of two attempts, `make pnr-ctl`), and a command-queue test block does not either (782,
   `make pnr-cmdq`), because the register-file pins sit next to the supply straps. The acquisition
-  engine misses hold by 61.6 ps on the paths from `rst_n` to its reset register and through the
-  handshake gates (one attempt, `make pnr-acq`). The reduced whole design was not laid out again,
-  the gate-level simulation (`make gate-sim`) was not run, and equivalence was proved only for the
-  routed intake, nco, rep and corr blocks.
-- The handshake outputs are gated by the raw `rst_n`, which leaves a timed path from the `rst_n` port
-  to eleven output ports (design review). `rst_n` must be held low for three cycles.
-- Mutant trk-001 survives without a test or a proof (equivalent from reset, listed in
-  `dv/known_issues.txt`).
+  engine misses hold by 17.3 ps at the fast corner on the two paths from `rst_n` through the
+  handshake gates to `ctl.req_ready` and `ctl.cancel_ready`, and has 376 DRC violations at the
+  supply straps (best of two attempts, `make pnr-acq`). The port clock latency range of the stock
+  flow spans both corners, so no hold repair can fit that port-to-port path at both corners. The
+  reduced whole design was not laid out again. Equivalence was proved for the routed intake, nco,
+  rep and corr blocks only: trk is inconclusive because synthesis removes two queue tiles whose
+  read data is unused, acq was stopped without a verdict, and ctl was not run.
+- The handshake outputs are gated by the raw `rst_n` (one port-open signal from each unit's reset
+  register), which leaves a timed path from the `rst_n` port to eleven output ports (design review).
+  `rst_n` must be held low for three cycles.
+- The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
+  machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
   cycle without a read. The register file's read of the word being written is taken as the old word
   from the PDK's behaviour, which its timing library does not state. The formal proofs read the 1R1W
@@ -175,10 +187,6 @@ Because of the open items marked as possible corruption or hang, this is not dec
 - The control evaluator still serves one channel per turn, so its evaluation bound grows with the
   number of channels waiting (17 + 14 (N - 1) cycles, 339 with all 24).
 - The acquisition model takes the capture start time from the design through a bound hook, and the
-  carrier phase of the handoff start is not compared. The measurement-record check of C/N0, state and
-  mode runs in the review tests only, not in the acceptance tests.
-- Two cover points of the test plan are no longer hit at the top level: CP_LOSS (no coverage scenario
-  loses lock with the new lock detector) and CP_CANCEL_COMMITTED (the race of a cancel with a commit
-  moved with the pipeline timing). Both are listed in `dv/known_issues.txt`. The per-build coverage
-  figures were measured after a run of the whole test set in which the control and acquisition unit
-  tests were repeated alone (a stale register table, and a clash of two runs in one build folder).
+  carrier phase of the handoff start is not compared.
+- The step from the loop CORDIC's magnitude outputs to the discriminator's inputs in the `trk-001`
+  argument is checked in simulation by assertions, not proved.
