@@ -52,15 +52,6 @@ uint64_t epoch_sample(const lao::ChannelSettings& s, unsigned k) {
   return s.start + (span + s.code_rate - 1) / s.code_rate;
 }
 
-void load_test_codes(Bench& bench) {
-  for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
-    for (unsigned code = 0; code < 4; ++code) {
-      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
-      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
-    }
-  }
-  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
-}
 
 unsigned channel_state(Bench& bench, unsigned chan) {
   return LAO_STATE_STATE(bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE));
@@ -379,7 +370,7 @@ void burst_and_command(Bench& bench, uint8_t& tag) {
   for (size_t n = 0; same && n < data.size(); ++n) same = read->rdata[n] == data[n];
   bench.check(same, "code written during the command does not read back");
   tests::drain_commands(bench, ++tag);
-  load_test_codes(bench);
+  tests::load_test_codes(bench, bench.build.channels());
 }
 
 // RETUNE WHILE THE CHANNEL'S DUMP WAITS IN THE LOOP QUEUE
@@ -526,7 +517,7 @@ void reset_mid_tracking(Bench& bench, uint8_t& tag) {
   bench.reset(3);
   bench.run(4);
   for (auto& queue : bench.records.dumps) queue.clear();
-  load_test_codes(bench);
+  tests::load_test_codes(bench, bench.build.channels());
   settings.start = tests::receiver_time(bench) + 300;
   tests::write_settings(bench, chan, settings);
   bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
@@ -547,7 +538,7 @@ LAO_TEST(top_commands, "top-commands") {
   bench.reset(4);
   bench.run(4);
   tests::check_build(bench);
-  load_test_codes(bench);
+  tests::load_test_codes(bench, bench.build.channels());
   uint8_t tag = 0;
 
   command_cross(bench, tag);

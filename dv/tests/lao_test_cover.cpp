@@ -13,20 +13,15 @@ using tb::Expect;
 
 namespace {
 
+using tests::fresh_start;
+using tests::load_test_codes;
+using tests::rate_for;
+using tests::state_word;
+
 // HELPERS
 
-void fresh_start(Bench& bench) {
-  bench.reset(4);
-  bench.run(4);
-  tests::check_build(bench);
-  bench.samples.sent = 0;
-}
 
-uint32_t state_word(Bench& bench, unsigned chan) { return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE); }
 
-uint32_t rate_for(uint32_t code_len, unsigned samples) {
-  return static_cast<uint32_t>((uint64_t(code_len) << 32) / samples);
-}
 
 // Sample of epoch k for a channel started at chip 0, fraction 0.
 uint64_t epoch_sample(const lao::ChannelSettings& s, uint64_t k) {
@@ -212,13 +207,7 @@ int32_t second_freq(unsigned chan, unsigned round) { return static_cast<int32_t>
 LAO_TEST(cover_cancel, "top-cover-cancel") {
   fresh_start(bench);
   const unsigned channels = bench.build.channels();
-  for (unsigned chan = 0; chan < channels; ++chan) {
-    for (unsigned code = 0; code < 4; ++code) {
-      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
-      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
-    }
-  }
-  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
+  load_test_codes(bench, channels);
 
   // register writes at a fixed pace, so that each pair takes the same number of cycles
   bench.axil.max_gap = 0;
@@ -230,7 +219,7 @@ LAO_TEST(cover_cancel, "top-cover-cancel") {
     tests::open_loop(s);
     s.code_len = kRaceCodeLen;
     s.sec_valid = false;
-    s.code_rate = rate_for(kRaceCodeLen, kRaceSamplesPerEpoch);
+    s.code_rate = rate_for(kRaceCodeLen, 1, kRaceSamplesPerEpoch);
     s.carr_freq = 5555;
     s.start = 400 + kRaceStagger * chan;
     tests::write_settings(bench, chan, s);

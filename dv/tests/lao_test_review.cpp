@@ -15,6 +15,11 @@ using tb::Expect;
 
 namespace {
 
+using tests::fresh_start;
+using tests::load_test_codes;
+using tests::rate_for;
+using tests::state_word;
+
 using tests::code_error;
 using tests::dumps_of;
 using tests::kTwo32;
@@ -23,16 +28,7 @@ using tests::meas_of;
 
 // HELPERS
 
-void fresh_start(Bench& bench) {
-  bench.reset(4);
-  bench.run(4);
-  tests::check_build(bench);
-  bench.samples.sent = 0;
-}
 
-uint32_t rate_for(uint32_t code_len, unsigned epochs, unsigned samples) {
-  return static_cast<uint32_t>((uint64_t(epochs) * code_len << 32) / samples);
-}
 
 // Sample of epoch k for a channel started at chip 0, fraction 0.
 uint64_t epoch_sample(const lao::ChannelSettings& s, uint64_t k) {
@@ -40,7 +36,6 @@ uint64_t epoch_sample(const lao::ChannelSettings& s, uint64_t k) {
   return s.start + (span + s.code_rate - 1) / s.code_rate;
 }
 
-uint32_t state_word(Bench& bench, unsigned chan) { return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE); }
 
 // Sends samples until `count` have gone out since the last reset, then stops them.
 void run_samples(Bench& bench, uint64_t count, unsigned spacing = 3) {
@@ -456,13 +451,7 @@ LAO_TEST(review_stale, "top-review-stale") {
   const uint32_t code_len = 65;
   const unsigned epoch_samples = 4200;
 
-  for (unsigned chan = 0; chan < channels; ++chan) {
-    for (unsigned code = 0; code < 4; ++code) {
-      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
-      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
-    }
-  }
-  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
+  load_test_codes(bench, channels);
 
   // the target starts 40 samples after the others, so its dump arrives last
   std::vector<lao::ChannelSettings> settings;
@@ -546,13 +535,7 @@ struct SyncCase {
 
 LAO_TEST(review_sync_range, "top-review-sync-range") {
   fresh_start(bench);
-  for (unsigned chan = 0; chan < 6; ++chan) {
-    for (unsigned code = 0; code < 4; ++code) {
-      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
-      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
-    }
-  }
-  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
+  load_test_codes(bench, 6);
 
   const uint32_t exact = 1u << 26;  // 4096 samples per 64-chip epoch
   const std::vector<SyncCase> cases = {

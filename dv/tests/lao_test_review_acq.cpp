@@ -11,22 +11,17 @@ using tb::Expect;
 
 namespace {
 
+using tests::fresh_start;
+using tests::load_test_codes;
+using tests::rate_for;
+using tests::state_word;
+
 constexpr double kTwo32 = 4294967296.0;
 
 // HELPERS
 
-void fresh_start(Bench& bench) {
-  bench.reset(4);
-  bench.run(4);
-  tests::check_build(bench);
-  bench.samples.sent = 0;
-}
 
-uint32_t state_word(Bench& bench, unsigned chan) { return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE); }
 
-uint32_t rate_for(uint32_t code_len, unsigned epochs, unsigned samples) {
-  return static_cast<uint32_t>((uint64_t(epochs) * code_len << 32) / samples);
-}
 
 uint64_t epoch_sample(const lao::ChannelSettings& s, uint64_t k) {
   const uint64_t span = k * s.code_len << 32;
@@ -528,13 +523,7 @@ LAO_TEST(review_acq_cancel, "top-review-acq-cancel") {
 LAO_TEST(review_cancel, "top-review-cancel") {
   fresh_start(bench);
   const unsigned channels = bench.build.channels();
-  for (unsigned chan = 0; chan < channels; ++chan) {
-    for (unsigned code = 0; code < 4; ++code) {
-      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
-      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
-    }
-  }
-  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
+  load_test_codes(bench, channels);
 
   lao::ChannelSettings s;
   tests::open_loop(s);

@@ -13,6 +13,11 @@ using tb::Expect;
 
 namespace {
 
+using tests::fresh_start;
+using tests::load_test_codes;
+using tests::rate_for;
+using tests::state_word;
+
 using tests::dumps_of;
 using tests::kTwo32;
 
@@ -21,18 +26,8 @@ constexpr uint64_t kStartLead = 64;  // samples
 
 // HELPERS
 
-void fresh_start(Bench& bench) {
-  bench.reset(4);
-  bench.run(4);
-  tests::check_build(bench);
-  bench.samples.sent = 0;
-}
 
-uint32_t state_word(Bench& bench, unsigned chan) { return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE); }
 
-uint32_t rate_for(uint32_t code_len, unsigned epochs, unsigned samples) {
-  return static_cast<uint32_t>((uint64_t(epochs) * code_len << 32) / samples);
-}
 
 void attach(Bench& bench, lao::Model* model, lao::SignalGenerator* generator) {
   bench.samples.source = [generator, &bench](int8_t& i, int8_t& q) {

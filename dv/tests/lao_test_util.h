@@ -140,6 +140,34 @@ inline void check_build(tb::Bench& bench) {
               "BUILD 0x%08x does not match the build", build);
 }
 
+// Resets the block, checks the build and counts samples from the end of reset.
+inline void fresh_start(tb::Bench& bench) {
+  bench.reset(4);
+  bench.run(4);
+  check_build(bench);
+  bench.samples.sent = 0;
+}
+
+inline uint32_t state_word(tb::Bench& bench, unsigned chan) {
+  return bench.read(LAO_CH_BASE(chan) + LAO_CH_STATE);
+}
+
+// Code rate word that runs the given epochs of the code in the given samples.
+inline uint32_t rate_for(uint32_t code_len, unsigned epochs, unsigned samples) {
+  return static_cast<uint32_t>((uint64_t(epochs) * code_len << 32) / samples);
+}
+
+// Random primary and secondary codes, first word of each, on the first channels.
+inline void load_test_codes(tb::Bench& bench, unsigned channels) {
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    for (unsigned code = 0; code < 4; ++code) {
+      bench.axi.post_write(LAO_CODE_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 1);
+      bench.axi.post_write(LAO_SEC_ADDR(chan, code, 0), {bench.rng(), bench.rng()}, {}, 2);
+    }
+  }
+  bench.wait_for([&] { return !bench.axi.busy(); }, 50000, "code loads");
+}
+
 // Releases every channel and waits for every outstanding command to complete.
 inline void drain_commands(tb::Bench& bench, uint8_t tag, uint64_t limit = 20000) {
   for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
