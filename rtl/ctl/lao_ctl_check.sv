@@ -23,7 +23,6 @@ module lao_ctl_check
 );
 
   localparam logic [LEN_W-1:0] MAX_LEN = LEN_W'(16384);
-  localparam logic [TIME_W-1:0] MIN_LEAD = TIME_W'(START_LEAD_SAMPLES);
 
   typedef enum logic [1:0] {
     KIND_START   = 2'd0,
@@ -145,7 +144,7 @@ module lao_ctl_check
   assign dump_ok = {product_q, 20'h0} >= (NINT_W + LEN_W + 20)'(rate_q) &&
                    {product_q, 32'h0} <= (NINT_W + LEN_W + 32)'(rate_max_q);
   assign sync_ok = !sync_q || {len_q, 20'h0} >= (LEN_W + 20)'(rate_q);
-  assign lead_ok = lead_q >= MIN_LEAD && lead_q <= START_RANGE_SAMPLES;
+  assign lead_ok = lead_in_window(lead_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) out_valid <= 1'b0;

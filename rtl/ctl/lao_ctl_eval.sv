@@ -194,10 +194,7 @@ module lao_ctl_eval
   logic            handoff;  // the result hands the channel off
   ev_state_e       ev_next;
 
-  // The lead is taken modulo 2^64 and bounded above like a start sample, so that a handoff sample
-  // that has passed, even across a wrap of the receiver time, never reads as ahead.
-  assign res_on_time = res_lead_q >= TIME_W'(START_LEAD_SAMPLES) &&
-                       res_lead_q <= START_RANGE_SAMPLES;
+  assign res_on_time = lead_in_window(res_lead_q);
 
   assign arm_mode = (entry_q.op == OP_RETUNE) ? cur_ctx_q.mode : track_mode(entry_q.op);
   assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;

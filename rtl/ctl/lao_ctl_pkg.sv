@@ -297,6 +297,12 @@ package lao_ctl_pkg;
     logic [RATE_W-1:0]                  code_rate;
   } action_arg_t;
 
+  // The lead of a start sample is taken modulo 2^64 and bounded above, so that a sample that has
+  // passed, even across a wrap of the receiver time, never reads as ahead.
+  function automatic logic lead_in_window(input logic [TIME_W-1:0] lead);
+    return lead >= TIME_W'(START_LEAD_SAMPLES) && lead <= START_RANGE_SAMPLES;
+  endfunction
+
   function automatic logic op_is_track(input logic [OP_W-1:0] op);
     return op == OP_TRACK_JOINT || op == OP_TRACK_E5A || op == OP_TRACK_E5B;
   endfunction

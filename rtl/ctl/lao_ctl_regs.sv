@@ -191,7 +191,6 @@ module lao_ctl_regs
       write_page  <= write_addr[9:8];
       write_bytes <= byte_mask(write_strb);
       write_bits  <= write_data & byte_mask(write_strb);
-      write_whole <= &write_strb;
     end
     if (write_s2) axil.bresp <= write_err ? RESP_SLV : RESP_OK;
   end
@@ -211,6 +210,7 @@ module lao_ctl_regs
   assign cmd_partial = wr_chan && write_dec.word == W_CMD && !write_whole;
   assign queue_full  = queue_count[write_dec.chan] >= QCNT_W'(QUEUE_DEPTH);
   assign write_err   = (write_dec.kind == PAGE_NONE) || (cmd_write && queue_full) || cmd_partial;
+  assign write_whole = &write_bytes;
 
   function automatic logic wr_at(input logic [1:0] page_sel, input logic [7:0] offset);
     return wr_global && write_page == page_sel && write_dec.offset == offset;
