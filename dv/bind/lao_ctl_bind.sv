@@ -42,8 +42,18 @@ bind lao_ctl lao_ctl_chk #(
     .rsp_kind      (u_eval.rsp_kind),
     .visit         (u_eval.queue_visit),
     .visit_chan    (u_eval.pick_cmd_chan),
-    .code_idle     (code_ctl.code_idle[NUM_CH-1:0]),
-    .code_busy     (code_ctl.code_busy[NUM_CH-1:0])
+    .code_idle       (code_ctl.code_idle[NUM_CH-1:0]),
+    .code_busy       (code_ctl.code_busy[NUM_CH-1:0]),
+    .acq_req_valid   (acq_req_valid),
+    .acq_req_ready   (acq_req_ready),
+    .acq_req         (acq_req),
+    .acq_cancel_valid(acq_cancel_valid),
+    .acq_cancel_ready(acq_cancel_ready),
+    .acq_cancel_chan (acq_cancel_chan),
+    .acq_res_valid   (acq_res_valid),
+    .acq_res_ready   (acq_res_ready),
+    .acq_res         (acq_res),
+    .time_load       (intake_csr.time_load)
 );
 
 bind lao_ctl lao_ctl_cov #(

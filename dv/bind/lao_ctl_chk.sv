@@ -57,7 +57,19 @@ module lao_ctl_chk
 
     // CODE OWNERSHIP
     input logic [NUM_CH-1:0] code_idle,
-    input logic [NUM_CH-1:0] code_busy
+    input logic [NUM_CH-1:0] code_busy,
+
+    // ACQUISITION AND TIME LOAD
+    input logic              acq_req_valid,
+    input logic              acq_req_ready,
+    input acq_req_t          acq_req,
+    input logic              acq_cancel_valid,
+    input logic              acq_cancel_ready,
+    input logic [CHAN_W-1:0] acq_cancel_chan,
+    input logic              acq_res_valid,
+    input logic              acq_res_ready,
+    input acq_res_t          acq_res,
+    input logic              time_load
 );
 
   // RESET
@@ -284,5 +296,53 @@ module lao_ctl_chk
   status_record_fits:
   assert property (@(posedge clk) disable iff (!rst_n) status_pick |-> status_fits)
   else $error("status record written without room");
+
+  // TIME LOAD DURING A SEARCH
+  // A search runs from the cycle after its request is taken to the take of its result. A time load
+  // pulse in that span, or in the cycle of the take, forbids the handoff start and makes the
+  // completion a failure with reason 7. A range error completes as rejected and is left out.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_tload
+    logic             searching;
+    logic [TAG_W-1:0] search_tag;
+    logic             loaded;
+    logic             res_here;
+    logic             no_handoff;
+
+    assign res_here = acq_res_valid && acq_res_ready && acq_res.chan == CHAN_W'(c) && searching &&
+                      acq_res.tag == search_tag;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        searching  <= 1'b0;
+        loaded     <= 1'b0;
+        no_handoff <= 1'b0;
+      end else begin
+        if (acq_req_valid && acq_req_ready && acq_req.chan == CHAN_W'(c)) begin
+          searching  <= 1'b1;
+          search_tag <= acq_req.tag;
+          loaded     <= 1'b0;
+        end else if (res_here ||
+                     (acq_cancel_valid && acq_cancel_ready && acq_cancel_chan == CHAN_W'(c))) begin
+          searching <= 1'b0;
+        end else if (searching && time_load) begin
+          loaded <= 1'b1;
+        end
+
+        if (res_here && (loaded || time_load) && !acq_res.range_err) no_handoff <= 1'b1;
+        else if (cpl_hit[c]) no_handoff <= 1'b0;
+      end
+    end
+
+    a_no_handoff_after_time_load:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     req_valid && req.chan == CHAN_W'(c) && req.kind == NREQ_START |-> !no_handoff)
+    else $error("channel %0d: handoff start after a time load during the search", c);
+
+    a_time_load_fails_acquire:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cpl_hit[c] && no_handoff |=> cpl[c].code == CPL_FAILED &&
+                     cpl[c].reason == RSN_TIME_LOAD)
+    else $error("channel %0d: acquire met by a time load did not fail with reason 7", c);
+  end
 
 endmodule

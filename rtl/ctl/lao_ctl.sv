@@ -209,6 +209,7 @@ module lao_ctl
       .nco_commit_valid(nco.commit_valid),
       .nco_commit      (nco.commit),
       .time_now        (nco.time_now),
+      .time_load       (intake_csr.time_load),
       .code_idle       (code_idle),
       .code_busy       (code_ctl.code_busy[NUM_CH-1:0]),
       .rpt_valid       (rpt_in.rpt_valid),

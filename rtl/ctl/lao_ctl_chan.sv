@@ -223,6 +223,10 @@ module lao_ctl_chan
               stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_HANDOFF_LATE, time_now));
           hit_cpl = 1'b1;
         end
+        A_RES_TLOAD: begin
+          next = stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_TIME_LOAD, time_now));
+          hit_cpl = 1'b1;
+        end
         A_HANDOFF: begin
           next.fl_phase     = PH_ARMED;
           next.fl_handoff   = 1'b1;

@@ -28,6 +28,7 @@ module lao_ctl_eval
     input  logic                     nco_commit_valid,
     input  nco_commit_t              nco_commit,
     input  logic        [TIME_W-1:0] time_now,
+    input  logic                     time_load,         // CTRL write with TIME_LOAD, one cycle late
 
     // CODE OWNERSHIP
     output logic [NUM_CH-1:0] code_idle,
@@ -96,6 +97,7 @@ module lao_ctl_eval
   logic      [       3:0] action_reason;
   acq_res_t               res_q;
   logic      [TIME_W-1:0] res_lead_q;  // handoff sample less the time at the result
+  logic                   res_tload_q;  // a time load met the search of the result
 
   function automatic logic [1:0] track_mode(input logic [OP_W-1:0] op);
     return (op == OP_TRACK_E5A) ? MODE_E5A : (op == OP_TRACK_E5B) ? MODE_E5B : MODE_JOINT;
@@ -200,7 +202,7 @@ module lao_ctl_eval
   assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;
   assign res_match = cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
                      cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag;
-  assign handoff = res_match && !res_q.range_err && res_q.detected && res_on_time;
+  assign handoff = res_match && !res_q.range_err && !res_tload_q && res_q.detected && res_on_time;
 
   always_comb begin
     ev_next = ev_state;
@@ -431,6 +433,7 @@ module lao_ctl_eval
       EV_RES: begin
         if (res_match) begin
           if (res_q.range_err) action = A_RES_REJECT;
+          else if (res_tload_q) action = A_RES_TLOAD;
           else if (!res_q.detected) action = A_RES_FAIL;
           else if (!res_on_time) action = A_RES_LATE;
           else action = A_HANDOFF;
@@ -583,11 +586,29 @@ module lao_ctl_eval
     end
   end
 
+  // TIME LOAD DURING A SEARCH
+  // A load between the hand-over to the engine and the take moves the receiver time under the
+  // capture times and the handoff sample, so the result is failed instead of handed off.
+  logic [NUM_CH-1:0] acq_live;
+  logic [NUM_CH-1:0] acq_tload;
+  logic [NUM_CH-1:0] acq_tload_next;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_tload
+    assign acq_live[c] = ctx[c].fl_valid && ctx[c].fl_op == OP_ACQUIRE && ctx[c].fl_phase == PH_ACQ;
+    assign acq_tload_next[c] = acq_live[c] && (acq_tload[c] || time_load);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) acq_tload[c] <= 1'b0;
+      else acq_tload[c] <= acq_tload_next[c];
+    end
+  end
+
   if (ACQ_EN) begin : g_acq_rec
     always_ff @(posedge clk) begin
       if (take_res) begin
         res_q       <= acq_res;
         res_lead_q  <= acq_res.time_at - time_now;
+        res_tload_q <= acq_tload_next[acq_res.chan];
         acq_rec     <= acq_res;
         acq_rec_gen <= ctx[acq_res.chan].gen;
       end
@@ -595,6 +616,7 @@ module lao_ctl_eval
   end else begin : g_no_acq_rec
     assign res_q       = '0;
     assign res_lead_q  = '0;
+    assign res_tload_q = 1'b0;
     assign acq_rec     = '0;
     assign acq_rec_gen = '0;
   end

@@ -22,6 +22,7 @@ module tb;
   localparam int unsigned R_ACQ_BIN = 'h70, R_ACQ_TEST = 'h74, R_CMD = 'h80, R_STATE = 'h90;
   localparam int unsigned R_LAST_STATUS = 'h94, R_CPL_COUNT = 'h98, R_CN0 = 'h9C;
   localparam int RSN_HANDOFF_LATE = 8;
+  localparam int unsigned R_CTRL = 'h008, R_ACQ_COUNT = 'h204;
 
   typedef enum {
     ACC_RW,
@@ -541,6 +542,7 @@ module tb;
   acq_chan_t        acq_ch                                                        [NCH];
   int               acq_outcome = 0;  // 0 detected, 1 no detection, 2 range error
   bit               acq_hold = 1'b0;  // hold results back
+  bit               acq_hold_ch       [NCH];  // hold one channel's result back
   acq_req_t         acq_last_req;
   int               acq_requests = 0;
   logic      [63:0] acq_time_at = 64'd5000;
@@ -561,6 +563,7 @@ module tb;
       acq_ch[c].live      = 0;
       acq_ch[c].cancelled = 0;
       acq_ch[c].ack_in    = -1;
+      acq_hold_ch[c]      = 0;
     end
   end
 
@@ -602,7 +605,7 @@ module tb;
         end
       end
       foreach (acq_ch[c]) begin
-        if (acq_ch[c].live && !acq_hold) begin
+        if (acq_ch[c].live && !acq_hold && !acq_hold_ch[c]) begin
           if (acq_ch[c].res_in > 0) begin
             acq_ch[c].res_in--;
           end else if (!acq.res_valid) begin
@@ -632,13 +635,15 @@ module tb;
   end
 
   // the result as control takes it, with the time it sees then
-  int          take_chan = -1;
-  logic [63:0] take_now;
-  logic [63:0] take_time_at;
+  int              take_chan = -1;
+  logic     [63:0] take_now;
+  logic     [63:0] take_time_at;
+  longint unsigned take_cycle;
 
   always @(posedge clk) begin
     if (rst_n && acq.res_valid && acq.res_ready) begin
       take_chan    = int'(acq.res.chan);
+      take_cycle   = cycle;
       take_now     = nco.time_now;
       take_time_at = acq.res.time_at;
     end
@@ -1986,6 +1991,248 @@ module tb;
     acq_time_mode = 0;
   endtask
 
+  // TIME LOAD DURING AN ACQUISITION
+  // A CTRL write with TIME_LOAD accepted in cycle W fails an acquire with reason 7 when the
+  // request was handed to the engine in a cycle A <= W and control takes the result in a cycle
+  // T > W. The channel returns to IDLE, no start is requested and the acquisition record is sent.
+  task automatic time_load();
+    wr(R_CTRL, 32'h2);
+  endtask
+
+  // index of the acquisition record of (chan, tag), -1 when absent
+  function automatic int find_acq_record(int chan, int tag);
+    int found = -1;
+    foreach (rx_start[k]) begin
+      logic [63:0] h = rx_words[rx_start[k]];
+      if (h[63:60] == REC_ACQ && h[47:40] == 8'(chan) && rx_words[rx_start[k]+5][7:0] == 8'(tag))
+        found = rx_start[k];
+    end
+    return found;
+  endfunction
+
+  // the outcome of an acquire whose result was taken: failed by the time load, or handed off
+  task automatic check_tload_outcome(int c, int tag, bit loaded, int starts, bit detected,
+                                     logic [31:0] count);
+    logic [31:0] v;
+    int at;
+    if (loaded) begin
+      expect_cpl(c, tag, OP_ACQUIRE, CPL_FAILED, RSN_TIME_LOAD);
+      expect_state(c, ST_IDLE);
+      `CHECK(start_requests(c) == starts, $sformatf("channel %0d: start requested after a load", c))
+      `CHECK(!nco_ch[c].armed, $sformatf("channel %0d: NCO armed after a load", c))
+      rd(base(c) + R_LAST_STATUS, v);
+      `CHECK(v == {12'h0, 4'(RSN_TIME_LOAD), 4'(CPL_FAILED), 4'(OP_ACQUIRE), 8'(tag)},
+             $sformatf("channel %0d: LAST_STATUS 0x%0h after a load", c, v))
+    end else begin
+      expect_cpl(c, tag, OP_ACQUIRE, CPL_DONE, RSN_NONE);
+      `CHECK(start_requests(c) == starts + 1, $sformatf("channel %0d: no handoff start", c))
+      expect_state(c, ST_PULL_IN);
+      command(c, OP_RELEASE, at);
+      expect_cpl(c, at, OP_RELEASE, CPL_DONE, RSN_NONE);
+      count = count + 1;
+    end
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count + 1, $sformatf("channel %0d: CPL_COUNT %0d, expected %0d", c, v, count + 1))
+    at = -1;
+    for (int n = 0; n < 2000 && at < 0; n++) begin
+      at = find_acq_record(c, tag);
+      if (at < 0) @(posedge clk);
+    end
+    `CHECK(at >= 0, $sformatf("channel %0d tag %0d: acquisition record missing", c, tag))
+    if (at >= 0) begin
+      `CHECK(rx_words[at+4][56] == detected && rx_words[at+4][57] == 1'b0,
+             $sformatf("channel %0d: acquisition record flags", c))
+    end
+  endtask
+
+  // A search that a load meets in its middle, with a detection and without, once with the
+  // handoff sample also passed.
+  task automatic tload_mid_search(int c, int outcome, bit late);
+    int tag;
+    int starts;
+    logic [31:0] count;
+    logic [31:0] searches;
+    logic [31:0] v;
+
+    acq_outcome = outcome;
+    if (late) begin
+      acq_time_mode = 1;
+      acq_lead      = 64'd10;
+    end else begin
+      acq_time_at = time_now + 64'd100000;
+    end
+    starts = start_requests(c);
+    rd(base(c) + R_CPL_COUNT, count);
+    rd(R_ACQ_COUNT, searches);
+    acq_hold_ch[c] = 1;
+    acq_req_at[c]  = 0;
+    command(c, OP_ACQUIRE, tag);
+    while (acq_req_at[c] == 0) @(posedge clk);
+    wait_cycles($urandom_range(1, 40));
+    expect_state(c, ST_ACQUIRING);
+    time_load();
+    wait_cycles($urandom_range(1, 40));
+    take_chan = -1;
+    acq_hold_ch[c] = 0;
+    for (int n = 0; n < 4000 && take_chan != c; n++) @(posedge clk);
+    `CHECK(take_chan == c, $sformatf("channel %0d: result never taken", c))
+    if (late) begin
+      `CHECK(!handoff_due(take_time_at, take_now), "the handoff sample of the late case is ahead")
+    end
+    check_tload_outcome(c, tag, 1'b1, starts, outcome == 0, count);
+    rd(R_ACQ_COUNT, v);
+    `CHECK(v == searches + 1, $sformatf("ACQ_COUNT %0d, expected %0d", v, searches + 1))
+    acq_time_mode = 0;
+    acq_outcome   = 0;
+  endtask
+
+  // The request is handed to the engine d cycles after the cycle in which the load is accepted.
+  // The request waits with the engine's ready held low, and ready is raised for one cycle after
+  // the ready model has driven it.
+  task automatic tload_at_request(int c, int d);
+    int tag;
+    int starts;
+    logic [31:0] count;
+    longint unsigned accepted;
+
+    acq_outcome = 0;
+    acq_time_at = time_now + 64'd100000;
+    starts = start_requests(c);
+    rd(base(c) + R_CPL_COUNT, count);
+    acq_stall = 1;
+    acq_req_at[c] = 0;
+    command(c, OP_ACQUIRE, tag);
+    while (!acq.req_valid) @(posedge clk);
+    fast_bus = 1;
+    @(posedge clk);
+    fork
+      begin
+        wait_cycles(2);
+        time_load();
+        accepted = write_accepted;
+      end
+      begin
+        wait_cycles(2 + d);
+        #2;
+        acq.req_ready = 1'b1;
+        @(posedge clk);
+      end
+    join
+    fast_bus  = 0;
+    acq_stall = 0;
+    while (acq_req_at[c] == 0) @(posedge clk);
+    `CHECK(acq_req_at[c] - accepted == longint'(d),
+           $sformatf("request taken %0d cycles after the load, meant %0d",
+                     acq_req_at[c] - accepted, d))
+    check_tload_outcome(c, tag, d <= 0, starts, 1'b1, count);
+  endtask
+
+  // Control takes the result d cycles after the cycle in which the load is accepted. A load that
+  // does not count reaches the armed handoff start, which the NCO model then fails as the NCO unit
+  // does on a time load.
+  task automatic tload_at_take(int c, int d);
+    int tag;
+    int starts;
+    logic [31:0] count;
+    longint unsigned accepted;
+
+    acq_outcome = 0;
+    acq_time_at = time_now + 64'd100000;
+    starts = start_requests(c);
+    rd(base(c) + R_CPL_COUNT, count);
+    acq_hold_ch[c] = 1;
+    acq_req_at[c]  = 0;
+    command(c, OP_ACQUIRE, tag);
+    while (acq_req_at[c] == 0) @(posedge clk);
+    @(posedge clk);
+    acq_ch[c].res_in = 0;
+    fast_bus = 1;
+    take_chan = -1;
+    @(posedge clk);
+    fork
+      begin
+        wait_cycles(2);
+        time_load();
+        accepted = write_accepted;
+      end
+      begin
+        wait_cycles(1 + d);
+        #2;
+        acq_hold_ch[c] = 0;
+      end
+    join
+    fast_bus = 0;
+    for (int n = 0; n < 200 && take_chan != c; n++) @(posedge clk);
+    `CHECK(take_chan == c, $sformatf("channel %0d: result never taken", c))
+    `CHECK(take_cycle - accepted == longint'(d), $sformatf(
+           "result taken %0d cycles after the load, meant %0d", take_cycle - accepted, d))
+    if (d <= 0) begin
+      // the load reaches the armed start
+      fail_next_start = 1;
+      expect_cpl(c, tag, OP_ACQUIRE, CPL_FAILED, RSN_TIME_LOAD);
+      expect_state(c, ST_IDLE);
+      `CHECK(start_requests(c) == starts + 1,
+             $sformatf("channel %0d: no handoff start for a load after the take", c))
+      `CHECK(!fail_next_start, "the armed start was not failed")
+      fail_next_start = 0;
+    end else begin
+      check_tload_outcome(c, tag, 1'b1, starts, 1'b1, count);
+    end
+  endtask
+
+  // Two searches in flight, the second held as if it waited for the engine, and a third acquire
+  // handed over after the load.
+  task automatic tload_two_searches();
+    int first = 16;
+    int second = 17;
+    int third = 18;
+    int tag[3];
+    int starts[3];
+    logic [31:0] count[3];
+    int chans[3];
+
+    chans = '{first, second, third};
+    acq_outcome = 0;
+    acq_time_at = time_now + 64'd100000;
+    foreach (chans[k]) begin
+      stage_start(chans[k]);
+      starts[k] = start_requests(chans[k]);
+      rd(base(chans[k]) + R_CPL_COUNT, count[k]);
+      acq_hold_ch[chans[k]] = 1;
+      acq_req_at[chans[k]] = 0;
+    end
+    command(first, OP_ACQUIRE, tag[0]);
+    command(second, OP_ACQUIRE, tag[1]);
+    while (acq_req_at[first] == 0 || acq_req_at[second] == 0) @(posedge clk);
+    acq_stall = 1;
+    command(third, OP_ACQUIRE, tag[2]);
+    while (!acq.req_valid) @(posedge clk);
+    time_load();
+    wait_cycles(5);
+    acq_stall = 0;
+    while (acq_req_at[third] == 0) @(posedge clk);
+    acq_hold_ch[first] = 0;
+    wait_cycles(300);
+    acq_hold_ch[third] = 0;
+    wait_cycles(300);
+    acq_hold_ch[second] = 0;
+    check_tload_outcome(first, tag[0], 1'b1, starts[0], 1'b1, count[0]);
+    check_tload_outcome(second, tag[1], 1'b1, starts[1], 1'b1, count[1]);
+    check_tload_outcome(third, tag[2], 1'b0, starts[2], 1'b1, count[2]);
+  endtask
+
+  task automatic test_tload_acq();
+    int c = 19;
+
+    stage_start(c);
+    tload_mid_search(c, 0, 1'b0);
+    tload_mid_search(c, 1, 1'b0);
+    tload_mid_search(c, 0, 1'b1);
+    for (int d = -2; d <= 2; d++) tload_at_request(c, d);
+    for (int d = -1; d <= 2; d++) tload_at_take(c, d);
+    tload_two_searches();
+  endtask
+
   // CODE WRITE AGAINST EVALUATION
   // A burst either writes the whole code before the command takes effect, which waits for it, or is
   // refused. One accepted up to two cycles after the CMD write is written, a later one is refused.
@@ -2152,6 +2399,7 @@ module tb;
       "event_drops":         test_event_drops();
       "cancel_meets_commit": test_cancel_meets_commit();
       "handoff_late":        test_handoff_late();
+      "tload_acq":           test_tload_acq();
       "code_gate":           test_code_gate();
       "cmd_strobes":         test_cmd_strobes();
       default: begin
@@ -2186,6 +2434,7 @@ module tb;
     test_queue_full();
     $display("late handoff, code gate and CMD strobes");
     if (ACQ) test_handoff_leads();
+    if (ACQ) test_tload_acq();
     test_code_gate(24);
     test_cmd_strobes();
     $display("records");
