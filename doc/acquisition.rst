@@ -332,6 +332,16 @@ lead of 256 the total stays below 1.2 x 10^8 samples.
 Without a detection every handoff field (``code_chip``, ``code_frac``, ``carr_freq``, ``code_rate``
 and ``time_at``) is 0. The peak, second peak, delay and bin are reported in both cases.
 
+A time load while a search runs moves the receiver time between ``t0`` and ``time_at``, and
+between the capture times ``t_k``, so the elapsed times above mix two time bases and the handoff
+phase can be wrong. The engine does not see the load and finishes the search as usual. Control
+fails the acquire with reason 7 instead, arms nothing and still sends the acquisition record, whose
+``time_at`` and handoff phase are then not meaningful. The load counts when its ``CTRL`` write is
+accepted from the cycle in which control hands the request to the engine up to the cycle before
+control takes the result (interface specification, Commands). A load written earlier has reached
+the sample stream before the first capture, because the range checks and code reads that open a
+search take longer than a sample takes from the intake to the engine.
+
 Result
 ------
 

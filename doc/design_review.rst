@@ -211,6 +211,12 @@ documents only. Each row still open in this release is also a known issue in the
        start t0 and the handoff sample, so the bin term of the handoff, which uses ``time_at - t0``,
        mixes two time bases and can hand off a wrong code phase.
      - high
-     - Open. The outcome must be specified, for example the search ends without a handoff or the
-       handoff fails as late.
-     - none yet
+     - Fixed. An acquire fails with reason 7 when a ``TIME_LOAD`` write is accepted from the cycle
+       in which its request is handed to the engine up to the cycle before control takes the
+       result, whether the search detects or not and ahead of the handoff-late check. The channel
+       returns to IDLE, nothing is armed and the acquisition record is still sent (interface
+       specification, Commands).
+     - ``test-ctl-tload-acq`` (a load in mid-search with and without a detection and with the
+       handoff also late, both sides of each cycle limit, two searches in flight and an acquire
+       handed over after the load), the control checker's assertions
+       ``a_no_handoff_after_time_load`` and ``a_time_load_fails_acquire``

@@ -550,7 +550,8 @@ Legality and effect
    * - acquire
      - the handoff start took effect on its start sample
      - no detection (reason 4), channel IDLE; handoff late (reason 8), channel IDLE and nothing
-       armed
+       armed; time load during the search (reason 7, a ``TIME_LOAD`` write in a cycle W with
+       A <= W < T as the rules below define), channel IDLE and nothing armed
    * - track-joint, track-E5a, track-E5b
      - the loop processor reports lock for the command's generation, channel TRACKING
      - no lock within ``PULL_IN`` dumps (reason 5), channel released to IDLE; an armed start
@@ -588,6 +589,16 @@ A few further rules complete the command behaviour.
   acquisition record is sent as for any other result. A result that waits long for the evaluator,
   for example behind many commands, ends this way. A status record that waits for space holds
   only its own channel, so a held output stream alone does not delay a result.
+* An acquire fails with reason 7 (time load) when a ``CTRL`` write with ``TIME_LOAD`` set is
+  accepted in a cycle W with A <= W < T. A is the cycle in which control hands the request to the
+  engine, so ``STATE`` shows the channel ACQUIRING and the command in flight from A + 1. T is the
+  cycle in which control takes the result, so ``ACQ_COUNT`` counts it from T + 1. This holds
+  whether the search detects or not and is checked before the handoff-late rule. The channel
+  returns to IDLE, nothing is armed in the NCO unit, and the acquisition record is sent as for any
+  other result. A result with a range error still completes as rejected (reason 3), because no
+  search ran.
+* A ``TIME_LOAD`` write accepted before A has no effect on the acquire. One accepted in T or later
+  meets the handoff start as a time load meets any armed start.
 * A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 
 Parameter classes
@@ -713,6 +724,9 @@ Where requests meet
    * - retune while the channel's dump waits in the loop queue
      - the retune commits on its boundary; the update computed from the old dump carries the old
        generation and is dropped
+   * - time load and an acquisition search
+     - a ``TIME_LOAD`` write accepted from the cycle in which the request is handed to the engine up
+       to the cycle before control takes the result fails the acquire with reason 7 and arms nothing
    * - time load and an armed start
      - the start fails with reason 7
    * - reset in mid-transfer
@@ -791,7 +805,8 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
    * - acquisition
      - w1 receiver time at which the handoff phase holds; w2 [13:0] chip index, [63:32] chip fraction;
        w3 [31:0] carrier frequency, [63:32] code rate; w4 [15:0] peak, [31:16] second peak,
-       [41:32] winning delay, [53:48] winning bin, [56] detected, [57] range error; w5 [7:0] tag
+       [41:32] winning delay, [53:48] winning bin, [56] detected, [57] range error; w5 [7:0] tag.
+       When the acquire failed by a time load during the search, w1 and w2 are not meaningful.
    * - symbol
      - w1 receiver time of the first sample of the symbol; w2 [0] code (0 E5a-I, 1 E5b-I);
        w3 I sum; w4 Q sum, each sign-extended from 40 bits
