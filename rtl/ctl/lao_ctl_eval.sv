@@ -604,11 +604,15 @@ module lao_ctl_eval
   end
 
   if (ACQ_EN) begin : g_acq_rec
+    logic [MAX_CHANNELS-1:0] acq_tload_all;  // indexed by a channel number in every build
+
+    assign acq_tload_all = MAX_CHANNELS'(acq_tload_next);
+
     always_ff @(posedge clk) begin
       if (take_res) begin
         res_q       <= acq_res;
         res_lead_q  <= acq_res.time_at - time_now;
-        res_tload_q <= acq_tload_next[acq_res.chan];
+        res_tload_q <= acq_tload_all[acq_res.chan];
         acq_rec     <= acq_res;
         acq_rec_gen <= ctx[acq_res.chan].gen;
       end
