@@ -219,4 +219,5 @@ documents only. Each row still open in this release is also a known issue in the
      - ``test-ctl-tload-acq`` (a load in mid-search with and without a detection and with the
        handoff also late, both sides of each cycle limit, two searches in flight and an acquire
        handed over after the load), the control checker's assertions
-       ``a_no_handoff_after_time_load`` and ``a_time_load_fails_acquire``
+       ``a_no_handoff_after_time_load`` and ``a_time_load_fails_acquire``, ``formal-ctl_eval``
+       (no handoff start and a reason 7 failure after such a load, proved unbounded)

@@ -1,4 +1,5 @@
-// Formal harness of the command evaluator: one completion for every command taken from a queue.
+// Formal harness of the command evaluator: one completion for every command taken from a queue, and
+// no handoff for a search that a time load met.
 module lao_ctl_eval_fv
   import lao_pkg::*;
   import lao_ctl_pkg::*;
@@ -255,7 +256,90 @@ module lao_ctl_eval_fv
     // a running channel stopped through the NCO unit
     c_released :
     cover property (@(posedge clk) rst_n && here && cpl_hit[c] && u_eval.action == A_RELEASED);
+
+    // TIME LOAD DURING A SEARCH
+    // Kept from the ports alone: a load pulse from the cycle after the request is taken up to the
+    // take of the result forbids the handoff start, unless the result is a range error.
+    logic             searching;
+    logic [TAG_W-1:0] search_tag;
+    logic             loaded;
+    logic             res_here;
+    logic             no_handoff;
+    logic             load_failed;  // the completion of the last cycle was owed to a load
+
+    assign res_here = acq_res_valid && acq_res_ready && acq_res.chan == CHAN_W'(c) && searching &&
+                      acq_res.tag == search_tag;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        searching   <= 1'b0;
+        loaded      <= 1'b0;
+        no_handoff  <= 1'b0;
+        load_failed <= 1'b0;
+      end else begin
+        load_failed <= cpl_hit[c] && no_handoff;
+        if (acq_req_valid && acq_req_ready && acq_req.chan == CHAN_W'(c)) begin
+          searching  <= 1'b1;
+          search_tag <= acq_req.tag;
+          loaded     <= 1'b0;
+        end else if (res_here ||
+                     (acq_cancel_valid && acq_cancel_ready && acq_cancel_chan == CHAN_W'(c))) begin
+          searching <= 1'b0;
+        end else if (searching && time_load) begin
+          loaded <= 1'b1;
+        end
+
+        if (res_here && (loaded || time_load) && !acq_res.range_err) no_handoff <= 1'b1;
+        else if (cpl_hit[c]) no_handoff <= 1'b0;
+      end
+    end
+
+    a_no_start_after_time_load :
+    assert property (@(posedge clk)
+        !rst_n || !no_handoff ||
+        !(nco_req_valid && nco_req.chan == CHAN_W'(c) && nco_req.kind == NREQ_START));
+
+    a_time_load_failure :
+    assert property (@(posedge clk)
+        !rst_n || !load_failed || (cpl[c].code == CPL_FAILED && cpl[c].reason == RSN_TIME_LOAD));
+
+    a_search_in_flight :
+    assert property (@(posedge clk)
+        !rst_n || !searching || (in_flight && u_eval.ctx[c].fl_op == OP_ACQUIRE &&
+        u_eval.ctx[c].fl_phase == PH_ACQ && u_eval.ctx[c].fl_tag == search_tag));
+
+    a_search_not_at_nco :
+    assert property (@(posedge clk)
+        !rst_n || !searching || !(here && (ev_state == EV_NCO_REQ || ev_state == EV_NCO_RSP)));
+
+    a_search_load_flag :
+    assert property (@(posedge clk) !rst_n || !searching || loaded == u_eval.acq_tload[c]);
+
+    a_refused_handoff_at_result :
+    assert property (@(posedge clk)
+        !rst_n || !no_handoff || (ev_state == EV_RES && here && u_eval.res_tload_q &&
+        u_eval.res_match && !u_eval.res_q.range_err));
+
+    c_time_load_failure :
+    cover property (@(posedge clk) rst_n && load_failed);
   end
+
+  // requests and the result port as the evaluator drives them
+  a_acq_request_of_cur :
+  assert property (@(posedge clk)
+      !rst_n || (acq_req_valid == (ev_state == EV_ACQ_REQ) &&
+      (!acq_req_valid || (acq_req.chan == cur && acq_req.tag == u_eval.entry_q.tag))));
+
+  a_acq_cancel_of_cur :
+  assert property (@(posedge clk)
+      !rst_n || (acq_cancel_valid == (ev_state == EV_ACQ_CANCEL) &&
+      (!acq_cancel_valid || acq_cancel_chan == cur)));
+
+  a_nco_request_when_waiting :
+  assert property (@(posedge clk) !rst_n || nco_req_valid == (ev_state == EV_NCO_REQ));
+
+  a_result_taken_when_idle :
+  assert property (@(posedge clk) !rst_n || !acq_res_ready || ev_state == EV_IDLE);
 
   a_rr_in_range :
   assert property (@(posedge clk) !rst_n || 32'(u_eval.u_pick.rr_ptr) < NUM_CH);
