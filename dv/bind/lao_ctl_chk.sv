@@ -61,26 +61,26 @@ module lao_ctl_chk
 );
 
   // RESET
-  handshakes_low_in_reset:
+  a_handshakes_low_in_reset:
   assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !tvalid)
   else $error("ready or tvalid high during reset");
 
   // AXI4-LITE HANDSHAKES
-  awvalid_held_until_taken:
+  a_awvalid_held_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid)
   else $error("write address withdrawn before it was taken");
 
-  arvalid_held_until_taken:
+  a_arvalid_held_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid)
   else $error("read address withdrawn before it was taken");
 
-  bresp_stable_until_taken:
+  a_bresp_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
       bresp
   ))
   else $error("write response changed before it was taken");
 
-  rdata_stable_until_taken:
+  a_rdata_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
@@ -89,7 +89,7 @@ module lao_ctl_chk
   else $error("read data changed before it was taken");
 
   // no new write is opened while its response is pending
-  no_write_taken_during_response:
+  a_no_write_taken_during_response:
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> !awready && !wready)
   else $error("write taken while a response was pending");
 
@@ -107,7 +107,7 @@ module lao_ctl_chk
     end
   end
 
-  tdata_stable_until_taken:
+  a_tdata_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
@@ -115,13 +115,13 @@ module lao_ctl_chk
   ))
   else $error("stream word changed before it was taken");
 
-  record_header_valid:
+  a_record_header_valid:
   assert property (@(posedge clk) disable iff (!rst_n)
                    tvalid && word_count == '0 |-> tdata[55:48] != '0 &&
                                                  tlast == (tdata[55:48] == 8'd1))
   else $error("bad record header");
 
-  tlast_on_record_end:
+  a_tlast_on_record_end:
   assert property (@(posedge clk) disable iff (!rst_n)
                    tvalid && word_count != '0 |-> tlast == (word_count + 1'b1 == record_len))
   else $error("tlast not on the last word of the record");
@@ -147,11 +147,11 @@ module lao_ctl_chk
     end
   end
 
-  nco_answer_within_bound:
+  a_nco_answer_within_bound:
   assert property (@(posedge clk) disable iff (!rst_n) rsp_pending |-> rsp_wait < 5'(NCO_RSP_BOUND))
   else $error("NCO answer later than its bound");
 
-  nco_request_stable_until_taken:
+  a_nco_request_stable_until_taken:
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> req_valid &&
                                                        $stable(
       req
@@ -183,36 +183,36 @@ module lao_ctl_chk
       else outstanding <= outstanding + 2'(pop_here) - 2'(cpl_hit[c]);
     end
 
-    completion_has_command:
+    a_completion_has_command:
     assert property (@(posedge clk) disable iff (!rst_n)
                      cpl_hit[c] |-> outstanding != '0 || pop_here)
     else $error("channel %0d: completion with no command", c);
 
-    one_command_in_flight:
+    a_one_command_in_flight:
     assert property (@(posedge clk) disable iff (!rst_n)
                      outstanding + 2'(pop_here) - 2'(cpl_hit[c]) <= 2'd1)
     else $error("channel %0d: a second command evaluated before the first completed", c);
 
-    pop_from_filled_queue:
+    a_pop_from_filled_queue:
     assert property (@(posedge clk) disable iff (!rst_n)
                      queue_pop && queue_pop_chan == CHAN_W'(c) |-> queue_count[c] != '0)
     else $error("channel %0d: command taken from an empty queue", c);
 
-    open_command_held:
+    a_open_command_held:
     assert property (@(posedge clk) disable iff (!rst_n)
                      outstanding != '0 |-> in_flight[c] || (eval_cur == CHAN_W'(c) && eval_holds))
     else $error("channel %0d: command left its queue and is held nowhere", c);
 
-    in_flight_is_open:
+    a_in_flight_is_open:
     assert property (@(posedge clk) disable iff (!rst_n) in_flight[c] |-> outstanding == 2'd1)
     else $error("channel %0d: command in flight that never left a queue", c);
 
-    queue_at_most_four:
+    a_queue_at_most_four:
     assert property (@(posedge clk) disable iff (!rst_n) queue_count[c] <= 3'd4)
     else $error("channel %0d: queue over four", c);
 
     // a completion never overwrites one that has not left as a status record
-    status_not_overwritten:
+    a_status_not_overwritten:
     assert property (@(posedge clk) disable iff (!rst_n)
                      cpl_hit[c] |-> !cpl_valid[c] || cpl_take[c])
     else $error("channel %0d: status lost", c);
@@ -233,7 +233,7 @@ module lao_ctl_chk
       boundary_time_q <= boundary_time;
     end
 
-    retune_done_on_commit:
+    a_retune_done_on_commit:
     assert property (@(posedge clk) disable iff (!rst_n)
                      hit_q && cpl[c].op == OP_RETUNE && cpl[c].code == CPL_DONE |->
                      boundary_q && cpl[c].time_at == boundary_time_q)
@@ -267,21 +267,21 @@ module lao_ctl_chk
       end
     end
 
-    no_burst_open_at_evaluation:
+    a_no_burst_open_at_evaluation:
     assert property (@(posedge clk) disable iff (!rst_n) visit_here |-> !code_busy[c])
     else $error("channel %0d: evaluation began during a code burst", c);
 
-    gate_closed_while_evaluated:
+    a_gate_closed_while_evaluated:
     assert property (@(posedge clk) disable iff (!rst_n) evaluated && !idle_again |-> !code_idle[c])
     else $error("channel %0d: code write gate open after its evaluation began", c);
 
-    no_code_write_while_evaluated:
+    a_no_code_write_while_evaluated:
     assert property (@(posedge clk) disable iff (!rst_n)
                      code_busy[c] && !busy_q && code_idle[c] |-> !(evaluated && !idle_again))
     else $error("channel %0d: code burst accepted after its evaluation began", c);
   end
 
-  status_record_fits:
+  a_status_record_fits:
   assert property (@(posedge clk) disable iff (!rst_n) status_pick |-> status_fits)
   else $error("status record written without room");
 

@@ -156,7 +156,7 @@ module lao_nco_chk
     assert property (@(posedge clk) !rst_n || advance_ok[e]);
     a_dump_starts_integration :
     assert property (@(posedge clk) !rst_n || dump_ok[e]);
-    a_dump_starts_integration_seq :
+    a_dump_starts_integration_sequence :
     assert property (@(posedge clk) disable iff (!rst_n) tick[e].dump |-> tick[e].istart);
     a_idle_slot_quiet :
     assert property (@(posedge clk)
@@ -197,14 +197,14 @@ module lao_nco_chk
 
   a_slot_order :
   assert property (@(posedge clk) !rst_n || order_ok);
-  a_slot_order_seq :
+  a_slot_order_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot.valid && slot.slot == 2'd0 |=> slot.valid && slot.slot == 2'd1 ##1
                                         slot.valid && slot.slot == 2'd2);
   a_take_to_slot :
   assert property (@(posedge clk) !rst_n || !take_hist_q[TAKE_TO_SLOT-1] ||
                                    (slot.valid && slot.slot == 2'd0));
-  a_take_to_slot_seq :
+  a_take_to_slot_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
     take |-> ##TAKE_TO_SLOT slot.valid && slot.slot == 2'd0);
   a_slot_from_take :
@@ -252,7 +252,7 @@ module lao_nco_chk
   assert property (@(posedge clk) !rst_n || !took_q || (seq_valid && seq_slot == '0));
   a_start_taken :
   assert property (@(posedge clk) !rst_n || !(seq_valid && seq_slot == '0) || took_q);
-  a_each_slot_once_seq :
+  a_each_slot_once_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
     take |=> seq_valid && seq_slot == 2'd0 ##1 seq_valid && seq_slot == 2'd1
              ##1 seq_valid && seq_slot == 2'd2);
@@ -308,7 +308,7 @@ module lao_nco_chk
   assert property (@(posedge clk) !rst_n || !(rsp_valid && open_q == '0));
   a_rsp_bound_age :
   assert property (@(posedge clk) !rst_n || open_q == '0 || oldest_age <= 8'(NCO_RSP_BOUND));
-  a_rsp_bound_seq :
+  a_rsp_bound_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid && req_ready |-> ##[1:NCO_RSP_BOUND] rsp_valid);
 
