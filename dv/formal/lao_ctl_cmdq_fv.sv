@@ -49,21 +49,45 @@ module lao_ctl_cmdq_fv
       .count     (count)
   );
 
-  // REFERENCE COUNTS
-  // A pop of an empty queue is ignored.
+  // REFERENCE COUNTS AND TRACKED ENTRY
+  // A pop of an empty queue is ignored. One push, picked freely, is followed until it is popped,
+  // and a head read of its channel must return it once no entry is left ahead of it.
   logic [NUM_CH-1:0][QCNT_W-1:0] ref_count;
-  logic [NUM_CH-1:0]             push_here;
-  logic [NUM_CH-1:0]             pop_here;
+  logic                          pop_taken;
+  logic                          tracking;
+  logic [CHAN_W-1:0]             tracked_chan;
+  cmd_t                          tracked_entry;
+  logic [QCNT_W-1:0]             ahead;
+
+  assign pop_taken = pop_valid && ref_count[pop_chan] != '0;
+
+  lao_fv_tracker #(
+      .WIDTH       ($bits(cmd_t)),
+      .DEPTH       (QUEUE_DEPTH),
+      .COUNT_W     (QCNT_W),
+      .NUM_CH      (NUM_CH),
+      .CHAN_W      (CHAN_W),
+      .READ_LATENCY(1)
+  ) u_tracker (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (push_valid),
+      .push_chan   (push_chan),
+      .push_data   (push_entry),
+      .pop         (pop_taken),
+      .pop_chan    (pop_chan),
+      .read        (read_req),
+      .read_chan   (read_chan),
+      .read_data   (read_entry),
+      .track_pick  (track_pick),
+      .ref_count   (ref_count),
+      .tracking    (tracking),
+      .tracked_chan(tracked_chan),
+      .tracked_data(tracked_entry),
+      .ahead       (ahead)
+  );
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ref
-    assign push_here[c] = push_valid && push_chan == CHAN_W'(c);
-    assign pop_here[c]  = pop_valid && pop_chan == CHAN_W'(c) && ref_count[c] != '0;
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) ref_count[c] <= '0;
-      else ref_count[c] <= ref_count[c] + QCNT_W'(push_here[c]) - QCNT_W'(pop_here[c]);
-    end
-
     a_count :
     assert property (@(posedge clk) !rst_n || count[c] == ref_count[c]);
 
@@ -87,61 +111,10 @@ module lao_ctl_cmdq_fv
     end
   end
 
-  // TRACKED ENTRY
-  // One push, picked freely, is followed until it is popped. Pops of its channel count down the
-  // entries ahead of it, so a head read of that channel must return it when none is left ahead.
-  logic              tracking;
-  logic              tracked_out;
-  logic [CHAN_W-1:0] tracked_chan;
-  cmd_t              tracked_entry;
-  logic [QCNT_W-1:0] ahead;
-  logic [QCNT_W-1:0] ahead_at_push;
-  logic              tracked_pop;
-
-  assign tracked_pop = tracking && pop_here[tracked_chan];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tracking    <= 1'b0;
-      tracked_out <= 1'b0;
-    end else begin
-      if (tracked_pop) begin
-        if (ahead == '0) begin
-          tracking    <= 1'b0;
-          tracked_out <= 1'b1;
-        end else begin
-          ahead <= ahead - 1'b1;
-        end
-      end
-      if (!tracking && !tracked_out && push_valid && track_pick) begin
-        tracking      <= 1'b1;
-        tracked_chan  <= push_chan;
-        tracked_entry <= push_entry;
-        ahead         <= ref_count[push_chan] - QCNT_W'(pop_here[push_chan]);
-        ahead_at_push <= ref_count[push_chan] - QCNT_W'(pop_here[push_chan]);
-      end
-    end
-  end
-
-  logic head_read_q;  // last cycle read the tracked entry at its queue head
-
-  always_ff @(posedge clk) begin
-    head_read_q <= rst_n && tracking && read_req && read_chan == tracked_chan && ahead == '0;
-  end
-
-  a_tracked_held :
-  assert property (@(posedge clk) !rst_n || !tracking || ahead < ref_count[tracked_chan]);
-
-  a_tracked_head :
-  assert property (@(posedge clk) !rst_n || !head_read_q || read_entry == tracked_entry);
-
   // REACHABILITY
-  c_head_after_full :
-  cover property (@(posedge clk) rst_n && head_read_q && ahead_at_push == QCNT_W'(QUEUE_DEPTH - 1));
-
   c_push_pop_beside_full :
   cover property (@(posedge clk)
-      rst_n && (push_here & pop_here) != '0 && ref_count[push_chan] == 3'd3 &&
+      rst_n && push_valid && pop_taken && push_chan == pop_chan && ref_count[push_chan] == 3'd3 &&
       ref_count[0] == 3'd4);
 
   // INDUCTION HELPERS
@@ -149,9 +122,6 @@ module lao_ctl_cmdq_fv
 
   assign tracked_addr = ADDR_W'(tracked_chan * QUEUE_DEPTH +
                                 QPTR_W'(u_cmdq.read_ptr[tracked_chan] + QPTR_W'(ahead)));
-
-  a_tracked_chan :
-  assert property (@(posedge clk) !rst_n || !tracking || 32'(tracked_chan) < NUM_CH);
 
   a_tracked_stored :
   assert property (@(posedge clk) !rst_n || !tracking || u_cmdq.u_ram.u_peek.word == tracked_entry);

@@ -67,12 +67,17 @@ module lao_fifo_fv #(
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (push),
+      .push_chan   (1'b0),
       .push_data   (in_data),
       .pop         (pop),
-      .pop_data    (out_data),
+      .pop_chan    (1'b0),
+      .read        (pop),
+      .read_chan   (1'b0),
+      .read_data   (out_data),
       .track_pick  (track_pick),
       .ref_count   (ref_count),
       .tracking    (tracking),
+      .tracked_chan(),
       .tracked_data(tracked_data),
       .ahead       (ahead)
   );

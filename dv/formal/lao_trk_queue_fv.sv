@@ -67,12 +67,17 @@ module lao_trk_queue_fv
       .clk         (clk),
       .rst_n       (rst_n),
       .push        (push),
+      .push_chan   (1'b0),
       .push_data   (push_dump),
       .pop         (pop),
-      .pop_data    (head),
+      .pop_chan    (1'b0),
+      .read        (pop),
+      .read_chan   (1'b0),
+      .read_data   (head),
       .track_pick  (track_pick),
       .ref_count   (ref_count),
       .tracking    (tracking),
+      .tracked_chan(),
       .tracked_data(tracked_dump),
       .ahead       (ahead)
   );
