@@ -122,9 +122,10 @@ which have no checker counterpart yet:
 * ``lao_ctl_chk``: the order of the entries within a channel queue and the count step.
 * ``lao_nco_chk``: the channel of an answer matching its request.
 
-The ``fifo_flops``, ``fifo_ram`` and ``trk_queue`` harnesses share one tracked-item module,
-``lao_fv_tracker``, which holds the reference count, the tracked item and the checks of order and
-exactly-once delivery.
+The ``ctl_cmdq``, ``fifo_flops``, ``fifo_ram`` and ``trk_queue`` harnesses share one tracked-item
+module, ``lao_fv_tracker``, which holds the reference counts, the tracked item and the checks of
+order and exactly-once delivery. The command-queue proof gives it three channels and a head read
+whose data returns a cycle later.
 
 The ``rep_axi`` proof covers the loader side of the code ownership handshake only. The control side
 is asserted in ``lao_ctl_chk`` but not proved: no burst may be open when an evaluation of the channel
