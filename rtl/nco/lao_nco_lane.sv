@@ -122,7 +122,7 @@ module lao_nco_lane
         cur_upd      = upd_q[s];
         cur_gen      = gen_q[s];
         cur_owed     = upd_owed_q[s];
-        cur_due      = seq_time >= arm_cfg_q[s].start_time;
+        cur_due      = time_reached(seq_time, arm_cfg_q[s].start_time);
         cur_ended    = state_q[s].epochs >= state_q[s].e_end;
       end
     end

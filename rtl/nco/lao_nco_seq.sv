@@ -1,6 +1,7 @@
 // Slot sequencer and receiver time counter.
 module lao_nco_seq
   import lao_pkg::*;
+  import lao_nco_pkg::*;
 (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -36,7 +37,7 @@ module lao_nco_seq
   assign sample_time  = smp_in.tload ? time_load_value : time_q;
 
   // Both increments are formed ahead of the FIFO's mark, which arrives late.
-  assign time_next    = smp_in.tload ? time_load_value + TIME_W'(1) : time_q + TIME_W'(1);
+  assign time_next    = smp_in.tload ? time_increment(time_load_value) : time_increment(time_q);
   assign time_now     = time_q;
 
   always_ff @(posedge clk) begin
