@@ -381,7 +381,7 @@ module lao_nco_lane
     wrap_next      = s3_q.frac_carry && at_end;
 
     // carrier add split at the cycle count, whose neighbours are formed beside the fraction add
-    carr_low       = {1'b0, s3_q.carr_acc[CARR_W-1:0]} + {1'b0, s3_q.carr_freq};
+    carr_low       = phase_add(s3_q.carr_acc[CARR_W-1:0], s3_q.carr_freq);
     cycles         = s3_q.carr_acc[CYCLE_W+CARR_W-1:CARR_W];
     cycles_up      = cycles + CYCLE_W'(1);
     cycles_down    = cycles - CYCLE_W'(1);

@@ -128,6 +128,22 @@ package lao_nco_pkg;
     return sum;
   endfunction
 
+  // CARRIER PHASE ADD
+  // The fraction add feeds the cycle count select, so its upper half is formed for both carries.
+  localparam int unsigned CARR_HALF_W = CARR_W / 2;
+
+  function automatic logic [CARR_W:0] phase_add(input logic [CARR_W-1:0] phase,
+                                                input logic [CARR_W-1:0] freq);
+    logic [CARR_HALF_W:0] low;
+    logic [CARR_HALF_W:0] high;
+    logic [CARR_HALF_W:0] high_carried;
+    low          = {1'b0, phase[CARR_HALF_W-1:0]} + {1'b0, freq[CARR_HALF_W-1:0]};
+    high         = {1'b0, phase[CARR_W-1:CARR_HALF_W]} + {1'b0, freq[CARR_W-1:CARR_HALF_W]};
+    high_carried = {1'b0, phase[CARR_W-1:CARR_HALF_W]} + {1'b0, freq[CARR_W-1:CARR_HALF_W]} +
+                   (CARR_HALF_W + 1)'(1);
+    return low[CARR_HALF_W] ? {high_carried, low[CARR_HALF_W-1:0]} : {high, low[CARR_HALF_W-1:0]};
+  endfunction
+
   // later >= earlier, unsigned
   function automatic logic time_reached(input logic [TIME_W-1:0] later,
                                         input logic [TIME_W-1:0] earlier);
