@@ -192,7 +192,8 @@ module lao_ctl_eval
   logic            res_match;  // the result answers the acquire in flight
   logic            res_on_time;  // the handoff sample can still be armed
   logic            handoff;  // the result hands the channel off
-  ev_state_e       ev_next;
+  ev_state_e       ev_next;  // next state of a busy evaluator, IDLE from IDLE
+  ev_state_e       ev_state_d;
 
   assign res_on_time = lead_in_window(res_lead_q);
 
@@ -205,11 +206,7 @@ module lao_ctl_eval
   always_comb begin
     ev_next = ev_state;
     case (ev_state)
-      EV_IDLE: begin
-        if (take_res) ev_next = EV_RES;
-        else if (pick_fail) ev_next = EV_NCO_REQ;
-        else if (queue_visit) ev_next = ctx[pick_cmd_chan].fl_valid ? EV_END : EV_ENTRY;
-      end
+      EV_IDLE:       ev_next = EV_IDLE;
       EV_ENTRY:      ev_next = EV_CHECK;
       EV_CHECK:      if (check_valid) ev_next = EV_DECIDE;
       EV_DECIDE: begin
@@ -234,6 +231,16 @@ module lao_ctl_eval
     endcase
   end
 
+  // The choice of the next job is kept out of ev_next, which feeds the code write gates.
+  always_comb begin
+    ev_state_d = ev_next;
+    if (ev_state == EV_IDLE) begin
+      if (take_res) ev_state_d = EV_RES;
+      else if (pick_fail) ev_state_d = EV_NCO_REQ;
+      else if (queue_visit) ev_state_d = ctx[pick_cmd_chan].fl_valid ? EV_END : EV_ENTRY;
+    end
+  end
+
   // The result port's ready is a flop. It is high only in a cycle that the evaluator spends idle
   // with no acquisition record waiting, so a result is taken exactly where it was before.
   logic acq_rec_next;
@@ -245,8 +252,8 @@ module lao_ctl_eval
       ev_state <= EV_IDLE;
       res_open <= 1'b0;
     end else begin
-      ev_state <= ev_next;
-      res_open <= ACQ_EN && ev_next == EV_IDLE && !acq_rec_next;
+      ev_state <= ev_state_d;
+      res_open <= ACQ_EN && ev_state_d == EV_IDLE && !acq_rec_next;
     end
   end
 
@@ -454,12 +461,12 @@ module lao_ctl_eval
   // A channel's gate closes in the cycle its command evaluation begins and stays closed while the
   // evaluator serves it. An acquire waiting for the engine has left its queue and is not yet in
   // flight, and without this a burst could start on the code that the search is about to read.
+  // The visit cycle needs no term of its own, because only a channel with a queued command is
+  // picked and its queue count already holds the gate closed until the decision pops it.
   logic [NUM_CH-1:0] code_hold;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_hold
-    assign code_hold[c] = (ev_state == EV_IDLE) ?
-                          queue_visit && pick_cmd_chan == CHAN_W'(c) :
-                          cur == CHAN_W'(c) && ev_next != EV_IDLE;
+    assign code_hold[c] = cur == CHAN_W'(c) && ev_next != EV_IDLE;
   end
 
   // CHANNEL CONTEXTS
