@@ -285,4 +285,12 @@ module lao_ctl_chk
   assert property (@(posedge clk) disable iff (!rst_n) status_pick |-> status_fits)
   else $error("status record written without room");
 
+  // The code write gate has no term for the visit cycle and relies on the queued command instead.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_visit_queued
+    a_visit_with_command_queued:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     visit && visit_chan == CHAN_W'(c) |-> queue_count[c] != '0)
+    else $error("channel %0d: visited with an empty command queue", c);
+  end
+
 endmodule
