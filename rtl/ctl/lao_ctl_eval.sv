@@ -258,6 +258,9 @@ module lao_ctl_eval
   end
 
   // REQUESTS
+  // An idle evaluator loads the picked channel into cur, shadow_q and cur_ctx_q in every cycle,
+  // whether or not it visits. They are read only in the states after a visit, and the visit term
+  // would otherwise sit on the enables of some 400 flops at the end of the pick.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur              <= '0;
@@ -277,7 +280,7 @@ module lao_ctl_eval
             cur           <= pick_fail_chan;
             nco_req_valid <= 1'b1;
             rsp_kind      <= WAIT_FAIL;
-          end else if (queue_visit) begin
+          end else begin
             cur <= pick_cmd_chan;
           end
         end
@@ -342,7 +345,7 @@ module lao_ctl_eval
         if (take_res) begin
           shadow_q  <= shadow[acq_res.chan];
           cur_ctx_q <= ctx[acq_res.chan];
-        end else if (!pick_fail && queue_visit) begin
+        end else begin
           shadow_q  <= shadow[pick_cmd_chan];
           cur_ctx_q <= ctx[pick_cmd_chan];
         end

@@ -43,22 +43,28 @@ module lao_ctl_pick
   end
 
   // ROUND ROBIN
-  // The vector is widened so that a channel number indexes it in every build.
-  logic [      CHAN_W-1:0] rr_ptr;
-  logic [MAX_CHANNELS-1:0] cmd_ready_all;
+  // The channels from the pointer upwards are searched first and the rest after them, each for its
+  // lowest ready number. Two flat searches replace a rotation, which needed an adder per channel.
+  logic [CHAN_W-1:0] rr_ptr;
+  logic [NUM_CH-1:0] from_ptr;
+  logic [NUM_CH-1:0] ready_from_ptr;
+  logic [NUM_CH-1:0] first_from_ptr;
+  logic [NUM_CH-1:0] first_any;
 
-  assign cmd_ready_all = MAX_CHANNELS'(cmd_ready);
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_from_ptr
+    assign from_ptr[c] = CHAN_W'(c) >= rr_ptr;
+  end
+
+  assign ready_from_ptr = cmd_ready & from_ptr;
+  assign first_from_ptr = ready_from_ptr & (~ready_from_ptr + 1'b1);
+  assign first_any      = cmd_ready & (~cmd_ready + 1'b1);
 
   always_comb begin
-    pick_cmd      = 1'b0;
+    pick_cmd      = cmd_ready != '0;
     pick_cmd_chan = '0;
-    for (int n = NUM_CH - 1; n >= 0; n--) begin
-      logic [CHAN_W:0] c;
-      c = {1'b0, rr_ptr} + (CHAN_W + 1)'(n);
-      if (c >= (CHAN_W + 1)'(NUM_CH)) c = c - (CHAN_W + 1)'(NUM_CH);
-      if (cmd_ready_all[c[CHAN_W-1:0]]) begin
-        pick_cmd = 1'b1;
-        pick_cmd_chan = c[CHAN_W-1:0];
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (ready_from_ptr != '0 ? first_from_ptr[c] : first_any[c]) begin
+        pick_cmd_chan = pick_cmd_chan | CHAN_W'(c);
       end
     end
     pick_fail      = 1'b0;
