@@ -146,7 +146,9 @@ module lao_ctl_eval
   assign acq_res_ready = res_open;
   assign queue_visit   = ev_state == EV_IDLE && !take_res && !pick_fail && pick_cmd &&
                          !code_busy_all[pick_cmd_chan];
-  assign queue_read = queue_visit && !ctx[pick_cmd_chan].fl_valid;
+  // The head of the picked channel is read whenever the evaluator is idle, also when the visit
+  // goes to a result, a failure or a command in flight, which keeps the visit off the RAM enables.
+  assign queue_read = ev_state == EV_IDLE && pick_cmd;
   assign queue_chan = pick_cmd_chan;
 
   // RANGE CHECKS
