@@ -47,9 +47,9 @@ bits.
      - ``fakeregfile_32x46``
      - 1 x 41
    * - loop queue (``lao_trk_queue``)
-     - 32 x 920, 1R1W
+     - 32 x 807, 1R1W
      - ``fakeregfile_32x46``
-     - 1 x 20
+     - 1 x 18
    * - command queues (``lao_ctl_cmdq``)
      - 96 x 361, 1R1W
      - ``fakeregfile_128x64``
@@ -75,8 +75,11 @@ bits.
      - ``fakeram7_256x256``
      - 1 x 1 each
 
-Synthesis removes a macro whose outputs are never read. In the loop queue two of the 20 columns
-hold dump fields that the loop processor ignores, so 18 remain.
+Synthesis removes a macro whose outputs are never read, and the equivalence check then finds a box
+of the RTL that the netlist lacks. An array must therefore hold only bits that are read. The loop
+queue stores the dump fields that the loop processor uses and leaves out the very-early and
+very-late taps and the saturation flag (the data taps too in a build without them), which the
+datapath sees as zero.
 
 Macro behaviour
 ---------------

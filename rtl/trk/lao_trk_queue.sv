@@ -3,25 +3,26 @@ module lao_trk_queue
   import lao_pkg::*;
 #(
   parameter  int unsigned DEPTH = 32,
+  parameter  int unsigned WIDTH = $bits(dump_t),
   localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
-  input  logic            clk,
-  input  logic            rst_n,
-  input  logic            push,
-  input  dump_t           push_dump,
-  output logic            head_valid,
-  output dump_t           head,
-  input  logic            pop,
-  output logic  [PTR_W:0] occupancy,
-  output logic            overflow
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             push,
+  input  logic [WIDTH-1:0] push_dump,
+  output logic             head_valid,
+  output logic [WIDTH-1:0] head,
+  input  logic             pop,
+  output logic [  PTR_W:0] occupancy,
+  output logic             overflow
 );
 
-  logic  [PTR_W-1:0] wr_ptr;
-  logic  [PTR_W-1:0] rd_ptr;
-  logic  [  PTR_W:0] stored;  // written and not yet read from the RAM
-  logic              read_issue;
-  logic              read_busy;
-  dump_t             read_data;
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [  PTR_W:0] stored;  // written and not yet read from the RAM
+  logic             read_issue;
+  logic             read_busy;
+  logic [WIDTH-1:0] read_data;
 
   // A word is counted as stored only from the cycle after its write, so a read never meets the
   // write of the same word, which the RAM would answer with old contents.
@@ -32,7 +33,7 @@ module lao_trk_queue
   // STORAGE
   lao_ram_1r1w #(
     .DEPTH(DEPTH),
-    .WIDTH($bits(dump_t))
+    .WIDTH(WIDTH)
   ) u_ram (
     .clk  (clk),
     .re   (read_issue),
