@@ -96,8 +96,9 @@ pnr-%: synth-%
 	@$(call pnr_check,$(call pnr_reports,$*)/signoff.txt)
 
 # EQUIVALENCE
-# The synthesized netlist is proved against the RTL with the stages of its run as hints, and the
-# routed netlist against the RTL without them. Neither target builds what it checks.
+# Both netlists are proved against the RTL with the stages of the synthesis run as hints, which the
+# checker uses to guide its search and does not trust. Without them the routed ctl netlist was still
+# open after 1,550 s. Neither target builds what it checks.
 equiv: $(addprefix equiv-synth-,$(PNR_BLOCKS)) $(addprefix equiv-pnr-,$(PNR_BLOCKS))
 
 equiv-synth-%:
@@ -107,7 +108,7 @@ equiv-synth-%:
 
 equiv-pnr-%:
 	@echo "equivalence of the routed $* netlist"
-	@$(call eq_job,$(PNR_BUILD)/$*/eq,$(call block_top,$*),$(SYN_BUILD)/$*/reference.v,$(call pnr_results,$*)/6_final.v,$(SYN_LIBS),)
+	@$(call eq_job,$(PNR_BUILD)/$*/eq,$(call block_top,$*),$(SYN_BUILD)/$*/reference.v,$(call pnr_results,$*)/6_final.v,$(SYN_LIBS),$(SYN_BUILD)/$*/stages)
 	@$(call eq_run,$(PNR_BUILD)/$*/eq)
 
 # GATE-LEVEL SIMULATION
