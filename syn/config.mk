@@ -26,7 +26,11 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.55
 
 # Hold repair aims 10 ps past zero. On the reduced build a few endpoints lost up to 2 ps at the fast
-# corner between the repair estimate and the extracted parasitics.
+# corner between the repair estimate and the extracted parasitics. The loop unit lost 14 ps on two of
+# its symbol register bits, so its repair aims 25 ps past zero.
+ifeq ($(PNR_NAME),trk)
+export HOLD_SLACK_MARGIN ?= 25
+endif
 export HOLD_SLACK_MARGIN ?= 10
 
 # RESET TIMING
