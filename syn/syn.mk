@@ -97,8 +97,8 @@ pnr-%: synth-%
 
 # EQUIVALENCE
 # Both netlists are proved against the RTL with the stages of the synthesis run as hints, which the
-# checker uses to guide its search and does not trust. Without them the routed ctl netlist was still
-# open after 1,550 s. Neither target builds what it checks.
+# checker uses to guide its search and does not trust. Without them the routed ctl and acq netlists
+# were still open after 1,550 s and 2,390 s. Neither target builds what it checks.
 equiv: $(addprefix equiv-synth-,$(PNR_BLOCKS)) $(addprefix equiv-pnr-,$(PNR_BLOCKS))
 
 equiv-synth-%:
