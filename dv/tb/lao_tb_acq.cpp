@@ -46,6 +46,7 @@ AcqRecord decode_acq(const std::vector<uint64_t>& words, uint64_t cycle) {
 AcqScoreboard::AcqScoreboard(Bench& bench) : bench_(bench) {
   active_scoreboard = this;
   reset_registers();
+  segments_.assign(1, Segment());
 }
 
 void AcqScoreboard::handoff_phase(const AcqHandoff& handoff, uint64_t t, uint32_t& chip, uint32_t& frac,
@@ -85,6 +86,7 @@ void AcqScoreboard::apply_lite(const LiteWrite& write) {
   }
   if (write.addr == LAO_CTRL && (write.strb & 1) && (write.data & LAO_CTRL_TIME_LOAD)) {
     time_load_armed_ = true;
+    ++load_writes_;
   }
   if (write.addr >= LAO_CH_BASE(0) && write.addr < LAO_CH_BASE(32)) {
     const unsigned chan = (write.addr - LAO_CH_BASE(0)) >> 8;
@@ -140,6 +142,9 @@ void AcqScoreboard::clear() {
   dc_i_ = dc_q_ = 0;
   time_load_armed_ = false;
   time_ = 0;
+  ordinal_ = 0;
+  load_writes_ = 0;
+  segments_.assign(1, Segment());
   history_first_ = 0;
   history_i_.clear();
   history_q_.clear();
@@ -190,7 +195,8 @@ void AcqScoreboard::sample_ports(const Vlao_top* dut, bool in_reset) {
           page[LAO_CH_ST_SEC_PHASE / 4], page[LAO_CH_SEC_LEN / 4], page[LAO_CH_CODE_LEN / 4]);
       request.codes = pilot_codes(chan, request.request.pilot_code(), request.request.code_len,
                                   request.request.sec_len);
-      request.posted = time_;
+      request.posted = ordinal_;
+      request.loads = load_writes_;
       requests_[chan].push_back(request);
     }
   }
@@ -224,21 +230,19 @@ void AcqScoreboard::take_sample(int8_t i, int8_t q) {
   const int yi = lao::arith::dc_remove(i, dc_i_, dc_shift);
   const int yq = lao::arith::dc_remove(q, dc_q_, dc_shift);
   if (time_load_armed_) {
-    // A time load starts the receiver time afresh, so no search may span it.
     time_load_armed_ = false;
     time_ = time_load_;
-    history_first_ = time_;
-    history_i_.clear();
-    history_q_.clear();
+    segments_.push_back({ordinal_, time_});
   }
   history_i_.push_back(static_cast<int8_t>(lao::arith::requantize(yi, rq_shift)));
   history_q_.push_back(static_cast<int8_t>(lao::arith::requantize(yq, rq_shift)));
   ++time_;
-  if ((time_ & 0xFFFF) == 0) trim();
+  ++ordinal_;
+  if ((ordinal_ & 0xFFFF) == 0) trim();
 }
 
 void AcqScoreboard::trim() {
-  uint64_t keep = time_ > kKeepSamples ? time_ - kKeepSamples : 0;
+  uint64_t keep = ordinal_ > kKeepSamples ? ordinal_ - kKeepSamples : 0;
   for (const auto& list : requests_) {
     for (const auto& request : list) {
       keep = std::min(keep, request.posted > kKeepSamples ? request.posted - kKeepSamples : 0);
@@ -249,11 +253,27 @@ void AcqScoreboard::trim() {
   history_i_.erase(history_i_.begin(), history_i_.begin() + static_cast<long>(drop));
   history_q_.erase(history_q_.begin(), history_q_.begin() + static_cast<long>(drop));
   history_first_ += drop;
+  while (segments_.size() > 1 && segments_[1].ordinal <= history_first_) segments_.pop_front();
+}
+
+// The newest segment whose samples carry `time` gives its ordinal.
+bool AcqScoreboard::ordinal_of(uint64_t time, uint64_t& ordinal) const {
+  for (size_t n = segments_.size(); n-- > 0;) {
+    const uint64_t end = n + 1 < segments_.size() ? segments_[n + 1].ordinal : ordinal_;
+    if (time - segments_[n].time < end - segments_[n].ordinal) {
+      ordinal = segments_[n].ordinal + (time - segments_[n].time);
+      return true;
+    }
+  }
+  return false;
 }
 
 // ENGINE EVENTS
 
-void AcqScoreboard::on_capture(uint64_t time) { captures_.push_back(time); }
+void AcqScoreboard::on_capture(uint64_t time) {
+  captures_.push_back(time);
+  ++captures_seen_;
+}
 
 void AcqScoreboard::on_ack(unsigned) { ack_since_result_ = true; }
 
@@ -275,6 +295,8 @@ void AcqScoreboard::on_result(unsigned chan, uint8_t tag) {
   answer.model->set_codes(pilot_codes(chan & 31, found->request.pilot_code(), found->request.code_len,
                                       found->request.sec_len));
   answer.taken = time_;
+  answer.time_loaded = load_writes_ != found->loads;
+  if (answer.time_loaded) ++loads_in_flight_;
   list.erase(list.begin(), found + 1);
 
   // Captures of a search stopped by a cancel precede those of the search that answers.
@@ -286,11 +308,15 @@ void AcqScoreboard::on_result(unsigned chan, uint8_t tag) {
                captures_.size(), steps);
   if (captures_.size() >= steps) {
     const std::vector<uint64_t> mine(captures_.end() - static_cast<long>(steps), captures_.end());
+    // The model reads the history in the receiver time of the first capture.
     lao::AcqSamples samples;
-    samples.i = history_i_.data();
-    samples.q = history_q_.data();
-    samples.first = history_first_;
-    samples.count = history_i_.size();
+    uint64_t first = 0;
+    if (!mine.empty() && ordinal_of(mine.front(), first) && first >= history_first_) {
+      samples.i = history_i_.data();
+      samples.q = history_q_.data();
+      samples.first = mine.front() - (first - history_first_);
+      samples.count = history_i_.size();
+    }
     answer.complete = answer.model->search(mine, samples);
     bench_.check(answer.complete, "channel %u tag 0x%02x: the model has no samples or code for the search",
                  chan, tag);
@@ -332,6 +358,28 @@ void AcqScoreboard::on_record(const AcqRecord& record) {
     return;
   }
   const lao::AcqModel& model = *answer.model;
+
+  // After a time load in flight the handoff sample and phase have no meaning, so only the search
+  // outcome and the peak bin's rates are compared, and nothing is handed off.
+  if (answer.time_loaded) {
+    const lao::AcqResult expected = model.result(model.capture_end() + kHandoffLead);
+    expected_.push_back(expected);
+    ++compared_;
+    const bool same = record.range_error == expected.range_err && record.detected == expected.detected &&
+                      record.carr_freq == expected.carr_freq && record.code_rate == expected.code_rate &&
+                      record.peak == expected.peak && record.second == expected.second &&
+                      record.delay == expected.peak_delay && record.bin == expected.peak_bin;
+    if (!same) ++mismatches_;
+    bench_.check(same,
+                 "channel %u tag 0x%02x acquisition record/model after a time load: range %u/%u detected %u/%u "
+                 "peak %u/%u second %u/%u delay %u/%u bin %u/%u freq %d/%d rate %u/%u",
+                 record.chan, record.tag, record.range_error, expected.range_err, record.detected,
+                 expected.detected, record.peak, expected.peak, record.second, expected.second, record.delay,
+                 expected.peak_delay, record.bin, expected.peak_bin, record.carr_freq, expected.carr_freq,
+                 record.code_rate, expected.code_rate);
+    return;
+  }
+
   const lao::AcqResult expected = model.result(record.time_at);
   expected_.push_back(expected);
   ++compared_;

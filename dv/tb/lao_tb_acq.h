@@ -62,6 +62,8 @@ class AcqScoreboard {
   void on_status(unsigned chan, uint8_t tag, uint8_t opcode);
 
   uint64_t receiver_time() const { return time_; }
+  unsigned captures_seen() const { return captures_seen_; }
+  unsigned loads_in_flight() const { return loads_in_flight_; }  // results taken after a time load
   unsigned compared() const { return compared_; }
   unsigned mismatches() const { return mismatches_; }
   const std::vector<AcqHandoff>& handoffs() const { return handoffs_; }
@@ -75,12 +77,14 @@ class AcqScoreboard {
   struct Request {
     lao::AcqRequest request;
     lao::AcqCodes codes;
-    uint64_t posted = 0;             // receiver time when the CMD write was answered
+    uint64_t posted = 0;             // sample ordinal when the CMD write was answered
+    unsigned loads = 0;              // TIME_LOAD writes accepted before then
   };
   struct Answer {
     std::shared_ptr<lao::AcqModel> model;
     bool complete = false;           // model could run
     uint64_t taken = 0;              // receiver time of the result handshake
+    bool time_loaded = false;        // a TIME_LOAD write was accepted while the acquire was in flight
   };
   struct LiteWrite {
     uint32_t addr = 0;
@@ -115,19 +119,31 @@ class AcqScoreboard {
   lao::AcqCodes pilot_codes(unsigned chan, unsigned code, uint32_t length, uint32_t sec_len) const;
 
   // intake
+  // The history is kept in sample order across time loads. Each segment gives the receiver time
+  // of its first sample, so a capture time maps back to a sample of the history.
+  struct Segment {
+    uint64_t ordinal = 0;
+    uint64_t time = 0;
+  };
   unsigned edges_out_of_reset_ = 0;
   int32_t dc_i_ = 0, dc_q_ = 0;
   bool time_load_armed_ = false;
   uint64_t time_ = 0;                // receiver time of the next sample
-  uint64_t history_first_ = 0;
+  uint64_t ordinal_ = 0;             // samples taken since reset
+  unsigned load_writes_ = 0;         // TIME_LOAD writes accepted since reset
+  std::deque<Segment> segments_;
+  uint64_t history_first_ = 0;       // ordinal of the oldest sample kept
   std::vector<int8_t> history_i_, history_q_;
   void take_sample(int8_t i, int8_t q);
   void trim();
+  bool ordinal_of(uint64_t time, uint64_t& ordinal) const;
 
   // searches
   std::array<std::deque<Request>, 32> requests_;
   std::array<std::deque<Answer>, 32> answers_;
   std::vector<uint64_t> captures_;
+  unsigned captures_seen_ = 0;
+  unsigned loads_in_flight_ = 0;
   bool ack_since_result_ = false;
   unsigned compared_ = 0;
   unsigned mismatches_ = 0;
