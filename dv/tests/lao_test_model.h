@@ -49,6 +49,17 @@ inline void write_settings(tb::Bench& bench, unsigned chan, const lao::ChannelSe
 
 inline unsigned track_opcode(const lao::ChannelSettings& s) { return LAO_OP_TRACK_JOINT + s.mode; }
 
+// COMPLETION OF AN ACQUIRE
+// A time load between the hand-over of the request and the take of its result decides ahead of the
+// detection and the late-handoff check. Only a range error, where no search ran, comes first.
+inline tb::Expect acquire_completion(bool range_error, bool detected, bool time_loaded, bool late) {
+  if (range_error) return tb::Expect::rejected(LAO_RSN_RANGE);
+  if (time_loaded) return tb::Expect::failed(LAO_RSN_TIME_LOAD);
+  if (!detected) return tb::Expect::failed(LAO_RSN_NO_DETECTION);
+  if (late) return tb::Expect::failed(LAO_RSN_HANDOFF_LATE);
+  return tb::Expect::done();
+}
+
 // Loads a channel's codes over AXI4 in bursts that stay within a 2 KiB page.
 inline void load_codes(tb::Bench& bench, unsigned chan, const lao::ChannelCodes& codes) {
   const auto bursts = lao::split_bursts(lao::channel_beats(static_cast<int>(chan), codes),

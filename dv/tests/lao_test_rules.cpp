@@ -418,6 +418,277 @@ LAO_TEST(review_handoff_late, "top-review-handoff-late") {
   handoff_late(bench, search_cycles);
 }
 
+// TIME LOAD AROUND AN ACQUIRE
+// Channel 14 searches the strong signal of the handoff tests. A time load well before the acquire
+// changes nothing: the handoff start dumps exactly as the model started on the record. A load in the
+// middle of the replay fails the acquire with reason 7, on the signal and on noise alone, while the
+// record is still sent and the channel stays IDLE with nothing armed. An acquire after the failure
+// hands off as usual. Each load sits halfway between the end of the capture and the result, whose
+// distance the first search measures.
+
+constexpr uint64_t kLoadBefore = 0x0000000712340000ull;
+constexpr uint64_t kLoadOnSignal = 0x0000000200000000ull;
+constexpr uint64_t kLoadOnNoise = 0x0000000000005000ull;
+constexpr uint64_t kLoadClear = 600;  // samples from a load to the capture end and to the result
+
+struct TimeLoadRun {
+  explicit TimeLoadRun(Bench& bench)
+      : model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false),
+        setup(handoff_setup()),
+        generator(setup.config, setup.codes) {}
+
+  lao::Model model;
+  HandoffSetup setup;
+  lao::SignalGenerator generator;
+  std::vector<AcqRecord> results;
+  bool start_model = false;  // start the model on the next detected record
+  uint64_t search_span = 0;  // samples from the first capture sample to the record
+};
+
+uint64_t period_of(uint32_t code_rate) {
+  return static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(code_rate, 1)));
+}
+
+// Sample number of a receiver time since the last load.
+uint64_t ordinal_of(const lao::Model& model, uint64_t time) {
+  return time - model.receiver_time() + model.samples_issued();
+}
+
+void stop_samples(Bench& bench) {
+  bench.samples.spacing = 0;
+  bench.run(30);
+}
+
+// Loads the time between two samples, so that the design and the model place the mark alike.
+void load_time(Bench& bench, lao::Model& model, uint64_t value) {
+  stop_samples(bench);
+  bench.write_ok(LAO_TIME_LOAD_LO, static_cast<uint32_t>(value));
+  bench.write_ok(LAO_TIME_LOAD_HI, static_cast<uint32_t>(value >> 32));
+  bench.write_ok(LAO_CTRL, LAO_CTRL_TIME_LOAD);
+  model.time_load(value);
+  bench.samples.forced = {true};
+  bench.run(30);
+  const uint64_t now = tests::receiver_time(bench);
+  bench.check(now == value + 1 && model.receiver_time() == value + 1,
+              "time load of 0x%016llx: receiver time 0x%016llx, model 0x%016llx after one sample",
+              static_cast<unsigned long long>(value), static_cast<unsigned long long>(now),
+              static_cast<unsigned long long>(model.receiver_time()));
+  bench.samples.spacing = 3;
+}
+
+// Acquires on the signal, expects done and compares the handoff start's dumps with the model, then
+// releases the channel.
+void hand_off(Bench& bench, TimeLoadRun& run, uint8_t tag) {
+  const unsigned chan = kHandoffChan;
+  const unsigned compared = bench.acq.compared();
+  const unsigned mismatches = bench.acq.mismatches();
+  const unsigned captures = bench.acq.captures_seen();
+  run.results.clear();
+  run.start_model = true;
+  stage_handoff(bench, run.setup, run.generator);
+  bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
+  bench.command(chan, LAO_OP_ACQUIRE, tag, tests::acquire_completion(false, true, false, false));
+  shadow_settings(bench, chan, run.setup.settings);
+  bench.wait_for([&] { return bench.acq.captures_seen() > captures; }, 200000, "the capture");
+  const uint64_t capture_at = bench.samples.sent;
+  bench.wait_for([&] { return !run.results.empty(); }, 600000, "the acquisition record");
+  if (!run.results.empty()) run.search_span = bench.samples.sent - capture_at;
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the handoff start");
+
+  // three code periods after the handoff sample
+  const bool detected = !run.results.empty() && run.results.front().detected;
+  if (detected) {
+    const AcqRecord& record = run.results.front();
+    const uint64_t period = period_of(record.code_rate);
+    const uint64_t until = ordinal_of(run.model, record.time_at) + 3 * period + 100;
+    bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "dumps after the handoff");
+  }
+  stop_samples(bench);
+  bench.run(3000);
+  run.start_model = false;
+
+  bench.check(run.results.size() == 1 && detected && run.results.front().tag == tag,
+              "acquire 0x%02x: %zu acquisition records, detected %u", tag, run.results.size(),
+              unsigned(detected));
+  bench.check(bench.acq.compared() == compared + 1 && bench.acq.mismatches() == mismatches,
+              "acquire 0x%02x: %u acquisition records compared with the model, %u mismatches", tag,
+              bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+  const uint32_t last = bench.read(LAO_CH_BASE(chan) + LAO_CH_LAST_STATUS);
+  bench.check(LAO_LAST_TAG(last) == tag && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
+                  LAO_LAST_COMPLETION(last) == LAO_DONE && LAO_LAST_REASON(last) == 0,
+              "acquire 0x%02x: LAST_STATUS 0x%05x, expected done", tag, last);
+  const unsigned state = LAO_STATE_STATE(state_word(bench, chan));
+  bench.check(state == LAO_PULL_IN, "acquire 0x%02x: channel state %u, expected PULL_IN", tag, state);
+  const auto expected = dumps_of(run.model.take_dumps(), chan);
+  bench.check(expected.size() >= 2, "acquire 0x%02x: the model gave only %zu dumps", tag, expected.size());
+  const unsigned dumps = tests::compare_dumps(bench, chan, expected);
+  bench.note("acquire 0x%02x: search span %llu samples, %u dumps compared", tag,
+             static_cast<unsigned long long>(run.search_span), dumps);
+
+  bench.command(chan, LAO_OP_RELEASE, static_cast<uint8_t>(tag + 1), Expect::done());
+  bench.wait_for([&] { return bench.records.all_complete(); }, 5000, "the release");
+  run.model.release(static_cast<int>(chan), run.model.samples_issued());
+  run.model.take_dumps();
+  run.model.take_meas();
+  bench.records.dumps[chan].clear();
+  bench.samples.spacing = 3;
+}
+
+// Acquires on the signal or on noise and loads the time halfway through the replay.
+void acquire_with_load(Bench& bench, TimeLoadRun& run, uint8_t tag, uint64_t value, bool on_signal) {
+  const unsigned chan = kHandoffChan;
+  const uint32_t base = LAO_CH_BASE(chan);
+  uint32_t code_rate = 0;
+  if (on_signal) {
+    code_rate = stage_handoff(bench, run.setup, run.generator);
+  } else {
+    code_rate = static_cast<uint32_t>(std::llround(lao::E5_CHIP_RATE / kSampleRate * kTwo32));
+    const uint8_t no_phase[4] = {};
+    Search search;
+    search.bins = 3;
+    stage_search(bench, chan, search, kAcqCodeLen, run.setup.settings.sec_len, 0, code_rate, kBinStep, 10,
+                 no_phase, false);
+  }
+  bench.write_ok(base + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+  bench.write_ok(LAO_IRQ_STATUS, LAO_IRQ_COMPLETION);
+  const uint32_t count = bench.read(base + LAO_CH_CPL_COUNT);
+  const unsigned compared = bench.acq.compared();
+  const unsigned mismatches = bench.acq.mismatches();
+  const unsigned loads = bench.acq.loads_in_flight();
+  const unsigned captures = bench.acq.captures_seen();
+  const size_t statuses = bench.records.status[chan].size();
+  run.results.clear();
+  bench.command(chan, LAO_OP_ACQUIRE, tag, tests::acquire_completion(false, on_signal, true, false));
+  shadow_settings(bench, chan, run.setup.settings);
+
+  // the load, clear of the capture end and of the result
+  const uint64_t capture_samples = (uint64_t(kAcqCodeLen) << 32) / code_rate + 1;
+  bench.check(run.search_span >= capture_samples + 2 * kLoadClear,
+              "acquire 0x%02x: a search span of %llu samples leaves no room for the load", tag,
+              static_cast<unsigned long long>(run.search_span));
+  bench.wait_for([&] { return bench.acq.captures_seen() > captures; }, 200000, "the capture");
+  const uint64_t capture_at = bench.samples.sent;
+  const uint64_t load_at = capture_at + (capture_samples + run.search_span) / 2;
+  bench.wait_for([&] { return bench.samples.sent >= load_at; }, 6 * run.search_span + 20000, "the middle of the replay");
+  bench.check(run.results.empty() && (bench.read(LAO_ACQ_STATUS) & 1) != 0,
+              "acquire 0x%02x: the search ended before the time load", tag);
+  const uint64_t loaded_at = bench.samples.sent;
+  load_time(bench, run.model, value);
+  bench.wait_for([&] { return !run.results.empty(); }, 600000, "the acquisition record");
+  const uint64_t record_at = bench.samples.sent;
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the acquire completion");
+  bench.note("acquire 0x%02x on %s: capture from sample %llu, time load at %llu, record at %llu", tag,
+             on_signal ? "the signal" : "noise", static_cast<unsigned long long>(capture_at),
+             static_cast<unsigned long long>(loaded_at), static_cast<unsigned long long>(record_at));
+  bench.check(loaded_at >= capture_at + capture_samples + kLoadClear && record_at >= loaded_at + kLoadClear,
+              "acquire 0x%02x: time load within %llu samples of the capture end or the result", tag,
+              static_cast<unsigned long long>(kLoadClear));
+
+  // past the sample a handoff would have started on, with a measurement strobe after it
+  const uint32_t strobes = bench.read(LAO_MEAS_COUNT);
+  bench.samples.strobe_samples.insert(record_at + 600);
+  const uint64_t until = record_at + 2 * period_of(code_rate) + 800;
+  bench.wait_for([&] { return bench.samples.sent >= until; }, 6 * (until - record_at) + 20000,
+                 "samples past the handoff");
+  stop_samples(bench);
+  bench.run(3000);
+  bench.samples.strobe_samples.clear();
+
+  // record sent, compared on its search fields
+  const bool detected = !run.results.empty() && run.results.front().detected;
+  bench.check(run.results.size() == 1 && run.results.front().tag == tag && detected == on_signal,
+              "acquire 0x%02x: %zu acquisition records, detected %u, expected one record detected %u", tag,
+              run.results.size(), unsigned(detected), unsigned(on_signal));
+  bench.check(bench.acq.loads_in_flight() == loads + 1 && bench.acq.compared() == compared + 1 &&
+                  bench.acq.mismatches() == mismatches,
+              "acquire 0x%02x: %u results after a time load, %u records compared with the model, %u mismatches",
+              tag, bench.acq.loads_in_flight() - loads, bench.acq.compared() - compared,
+              bench.acq.mismatches() - mismatches);
+
+  // failed on the time load, channel IDLE and silent
+  const auto& status = bench.records.status[chan];
+  bench.check(status.size() == statuses + 1 && status.back().tag == tag && status.back().completion == LAO_FAILED &&
+                  status.back().reason == LAO_RSN_TIME_LOAD,
+              "acquire 0x%02x: %zu status records, last completion %d reason %d, expected failed (3) reason 7",
+              tag, status.size() - statuses, status.empty() ? -1 : status.back().completion,
+              status.empty() ? -1 : status.back().reason);
+  const uint32_t last = bench.read(base + LAO_CH_LAST_STATUS);
+  bench.check(LAO_LAST_TAG(last) == tag && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
+                  LAO_LAST_COMPLETION(last) == LAO_FAILED && LAO_LAST_REASON(last) == LAO_RSN_TIME_LOAD,
+              "acquire 0x%02x: LAST_STATUS 0x%05x, expected failed reason 7", tag, last);
+  const uint32_t count_after = bench.read(base + LAO_CH_CPL_COUNT);
+  bench.check(count_after == count + 1, "acquire 0x%02x: CPL_COUNT %u, expected %u", tag, count_after, count + 1);
+  bench.check((bench.read(LAO_IRQ_STATUS) & LAO_IRQ_COMPLETION) != 0,
+              "acquire 0x%02x: completion status bit clear", tag);
+  const uint32_t state = state_word(bench, chan);
+  bench.check(LAO_STATE_STATE(state) == LAO_IDLE && !(state & LAO_STATE_IN_FLIGHT) && LAO_STATE_QUEUED(state) == 0,
+              "acquire 0x%02x: STATE 0x%05x, expected IDLE with nothing queued or in flight", tag, state);
+  const uint32_t strobes_after = bench.read(LAO_MEAS_COUNT);
+  bench.check(strobes_after == strobes + 1, "acquire 0x%02x: MEAS_COUNT %u, expected %u", tag, strobes_after,
+              strobes + 1);
+  bench.check(bench.records.dumps[chan].empty() && bench.records.meas[chan].empty(),
+              "acquire 0x%02x: channel %u sent %zu dumps and %zu measurement records after the failure", tag, chan,
+              bench.records.dumps[chan].size(), bench.records.meas[chan].size());
+
+  // A channel left running would refuse the next acquire, so it is released to keep the later
+  // steps meaningful.
+  if (LAO_STATE_STATE(state) != LAO_IDLE) {
+    bench.command(chan, LAO_OP_RELEASE, static_cast<uint8_t>(tag + 1), Expect::done());
+    bench.wait_for([&] { return bench.records.all_complete(); }, 5000, "the release");
+  }
+  bench.records.dumps[chan].clear();
+  bench.records.meas[chan].clear();
+  run.model.take_dumps();
+  run.model.take_meas();
+  bench.samples.spacing = 3;
+}
+
+LAO_TEST(review_tload_acq, "top-review-tload-acq") {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  TimeLoadRun run(bench);
+  run.model.set_intake(0, 2, 12);
+  tests::load_codes(bench, kHandoffChan, run.setup.codes);
+  run.model.load_codes(static_cast<int>(kHandoffChan), run.setup.codes.primary, run.setup.codes.secondary);
+
+  // the model starts on a detected record, well before its handoff sample
+  listen(bench, run.results, [&](const AcqRecord& record) {
+    if (record.chan != kHandoffChan || !record.detected || !run.start_model) return;
+    lao::ChannelSettings s = run.setup.settings;
+    s.start = record.time_at;
+    s.carr_freq = record.carr_freq;
+    s.code_chip = static_cast<uint16_t>(record.chip);
+    s.code_frac = record.frac;
+    s.code_rate = record.code_rate;
+    bench.check(run.model.receiver_time() < record.time_at,
+                "record left at receiver time %llu, after its handoff sample %llu",
+                static_cast<unsigned long long>(run.model.receiver_time()),
+                static_cast<unsigned long long>(record.time_at));
+    run.model.start(static_cast<int>(kHandoffChan), s);
+    run.start_model = false;
+  });
+  attach(bench, &run.model, &run.generator);
+  bench.samples.spacing = 3;
+  bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the load");
+
+  // load well before the acquire
+  load_time(bench, run.model, kLoadBefore);
+  bench.wait_for([&] { return bench.samples.sent >= 4000; }, 20000, "samples after the load");
+  hand_off(bench, run, 0xC1);
+
+  // load during a search that detects, then a fresh acquire on the channel
+  acquire_with_load(bench, run, 0xC3, kLoadOnSignal, true);
+  hand_off(bench, run, 0xC5);
+
+  // load during a search on noise
+  attach(bench, &run.model, nullptr);
+  acquire_with_load(bench, run, 0xC7, kLoadOnNoise, false);
+
+  detach(bench);
+  stop_listening(bench);
+  tests::drain_commands(bench, 0xEE);
+}
+
 // CODE WRITE AGAINST COMMAND EVALUATION
 // One IDLE channel gets a start command and a code burst into its pilot code at a swept cycle offset
 // between the CMD write and the burst's AW handshake. Every burst must be answered OKAY and be read
