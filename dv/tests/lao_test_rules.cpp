@@ -424,11 +424,13 @@ LAO_TEST(review_handoff_late, "top-review-handoff-late") {
 // middle of the replay fails the acquire with reason 7, on the signal and on noise alone, while the
 // record is still sent and the channel stays IDLE with nothing armed. An acquire after the failure
 // hands off as usual. Each load sits halfway between the end of the capture and the result, whose
-// distance the first search measures.
+// distance the first search measures. A load after the result is taken drops the armed handoff
+// start, also with reason 7.
 
 constexpr uint64_t kLoadBefore = 0x0000000712340000ull;
 constexpr uint64_t kLoadOnSignal = 0x0000000200000000ull;
 constexpr uint64_t kLoadOnNoise = 0x0000000000005000ull;
+constexpr uint64_t kLoadAfterTake = 0x00000003FFFF0000ull;
 constexpr uint64_t kLoadClear = 600;  // samples from a load to the capture end and to the result
 
 struct TimeLoadRun {
@@ -643,6 +645,71 @@ void acquire_with_load(Bench& bench, TimeLoadRun& run, uint8_t tag, uint64_t val
   bench.samples.spacing = 3;
 }
 
+// Acquires on the signal and loads the time as soon as the record is out, while the handoff start
+// is armed. The start is dropped as any armed start is, which the model started on the record
+// must show as well.
+void load_after_take(Bench& bench, TimeLoadRun& run, uint8_t tag, uint64_t value) {
+  const unsigned chan = kHandoffChan;
+  const uint32_t base = LAO_CH_BASE(chan);
+  const uint32_t code_rate = stage_handoff(bench, run.setup, run.generator);
+  bench.write_ok(base + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+  const unsigned compared = bench.acq.compared();
+  const unsigned mismatches = bench.acq.mismatches();
+  run.results.clear();
+  run.start_model = true;
+  run.model.take_commits();
+  bench.command(chan, LAO_OP_ACQUIRE, tag, Expect::failed(LAO_RSN_TIME_LOAD));
+  shadow_settings(bench, chan, run.setup.settings);
+  bench.wait_for([&] { return !run.results.empty(); }, 600000, "the acquisition record");
+  const bool detected = !run.results.empty() && run.results.front().detected;
+  const uint64_t time_at = detected ? run.results.front().time_at : 0;
+  const uint64_t ahead = time_at - run.model.receiver_time();
+  bench.check(detected && ahead >= 2 * kStartLead && ahead <= 256,
+              "acquire 0x%02x: detected %u with the handoff sample %llu samples ahead at the record", tag,
+              unsigned(detected), static_cast<unsigned long long>(ahead));
+  load_time(bench, run.model, value);
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "the acquire completion");
+  const uint64_t until = bench.samples.sent + 2 * period_of(code_rate) + 800;
+  bench.samples.strobe_samples.insert(bench.samples.sent + 600);
+  const uint32_t strobes = bench.read(LAO_MEAS_COUNT);
+  bench.wait_for([&] { return bench.samples.sent >= until; }, 6 * 2 * period_of(code_rate) + 20000,
+                 "samples past the handoff");
+  stop_samples(bench);
+  bench.run(3000);
+  bench.samples.strobe_samples.clear();
+  run.start_model = false;
+
+  unsigned dropped = 0;
+  for (const auto& commit : run.model.take_commits()) {
+    dropped += commit.chan == static_cast<int>(chan) && commit.kind == lao::COMMIT_START_FAILED;
+  }
+  bench.check(dropped == 1, "acquire 0x%02x: the model dropped %u handoff starts, expected 1", tag, dropped);
+  bench.check(bench.acq.compared() == compared + 1 && bench.acq.mismatches() == mismatches,
+              "acquire 0x%02x: %u acquisition records compared with the model, %u mismatches", tag,
+              bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+  const uint32_t last = bench.read(base + LAO_CH_LAST_STATUS);
+  bench.check(LAO_LAST_TAG(last) == tag && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
+                  LAO_LAST_COMPLETION(last) == LAO_FAILED && LAO_LAST_REASON(last) == LAO_RSN_TIME_LOAD,
+              "acquire 0x%02x: LAST_STATUS 0x%05x, expected failed reason 7", tag, last);
+  const uint32_t state = state_word(bench, chan);
+  bench.check(LAO_STATE_STATE(state) == LAO_IDLE && !(state & LAO_STATE_IN_FLIGHT),
+              "acquire 0x%02x: STATE 0x%05x, expected IDLE with no command in flight", tag, state);
+  const auto expected_dumps = dumps_of(run.model.take_dumps(), chan);
+  const auto expected_meas = tests::meas_of(run.model.take_meas(), chan);
+  bench.check(bench.read(LAO_MEAS_COUNT) == strobes + 1 && expected_dumps.empty() && expected_meas.empty() &&
+                  bench.records.dumps[chan].empty() && bench.records.meas[chan].empty(),
+              "acquire 0x%02x: channel %u sent %zu dumps and %zu measurement records, model %zu and %zu", tag, chan,
+              bench.records.dumps[chan].size(), bench.records.meas[chan].size(), expected_dumps.size(),
+              expected_meas.size());
+  if (LAO_STATE_STATE(state) != LAO_IDLE) {
+    bench.command(chan, LAO_OP_RELEASE, static_cast<uint8_t>(tag + 1), Expect::done());
+    bench.wait_for([&] { return bench.records.all_complete(); }, 5000, "the release");
+  }
+  bench.records.dumps[chan].clear();
+  bench.records.meas[chan].clear();
+  bench.samples.spacing = 3;
+}
+
 LAO_TEST(review_tload_acq, "top-review-tload-acq") {
   fresh_start(bench);
   bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
@@ -679,6 +746,9 @@ LAO_TEST(review_tload_acq, "top-review-tload-acq") {
   // load during a search that detects, then a fresh acquire on the channel
   acquire_with_load(bench, run, 0xC3, kLoadOnSignal, true);
   hand_off(bench, run, 0xC5);
+
+  // load once the result is taken, with the handoff start armed
+  load_after_take(bench, run, 0xC9, kLoadAfterTake);
 
   // load during a search on noise
   attach(bench, &run.model, nullptr);
