@@ -414,4 +414,80 @@ package lao_pkg;
   localparam int unsigned NCO_RSP_BOUND      = 8;         // cycles from request to answer
   localparam int unsigned EVAL_BOUND         = 64;        // cycles from queue head to evaluation while the stream accepts
 
+  // RECEIVER TIME ARITHMETIC
+  // Synthesis builds a plain + 1, >= or - on 64 bits as a ripple chain that takes most of the cycle,
+  // so these form their carries and compares over nibbles and merge them in a tree.
+  localparam int unsigned NIBBLE_W = 4;
+  localparam int unsigned NIBBLES = TIME_W / NIBBLE_W;
+  localparam int unsigned MERGE_LEVELS = $clog2(NIBBLES);
+
+  function automatic logic [TIME_W-1:0] time_increment(input logic [TIME_W-1:0] value);
+    logic [NIBBLES-1:0] all_ones;
+    logic [NIBBLES-1:0] carry_in;
+    logic [TIME_W-1:0] sum;
+    for (int n = 0; n < NIBBLES; n++) begin
+      all_ones[n] = &value[n*NIBBLE_W+:NIBBLE_W];
+    end
+
+    // carry into each nibble, a prefix AND of the nibbles below
+    for (int n = 0; n < NIBBLES; n++) begin
+      carry_in[n] = &(all_ones | ~((NIBBLES'(1) << n) - NIBBLES'(1)));
+    end
+
+    for (int n = 0; n < NIBBLES; n++) begin
+      sum[n*NIBBLE_W+:NIBBLE_W] = value[n*NIBBLE_W+:NIBBLE_W] + NIBBLE_W'(carry_in[n]);
+    end
+    return sum;
+  endfunction
+
+  // later >= earlier, unsigned
+  function automatic logic time_reached(input logic [TIME_W-1:0] later,
+                                        input logic [TIME_W-1:0] earlier);
+    logic [NIBBLES-1:0] greater;
+    logic [NIBBLES-1:0] equal;
+    for (int n = 0; n < NIBBLES; n++) begin
+      greater[n] = later[n*NIBBLE_W+:NIBBLE_W] > earlier[n*NIBBLE_W+:NIBBLE_W];
+      equal[n]   = later[n*NIBBLE_W+:NIBBLE_W] == earlier[n*NIBBLE_W+:NIBBLE_W];
+    end
+
+    // merge neighbours, the upper one deciding unless it is equal
+    for (int level = 0; level < MERGE_LEVELS; level++) begin
+      for (int n = 0; n < (NIBBLES >> (level + 1)); n++) begin
+        greater[n] = greater[2*n+1] || (equal[2*n+1] && greater[2*n]);
+        equal[n]   = equal[2*n+1] && equal[2*n];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
+  // later - earlier modulo 2^64. A nibble passes the borrow on when the two nibbles are equal and
+  // stops it when later is greater, which gives the carries of later + ~earlier + 1 from one prefix tree.
+  function automatic logic [TIME_W-1:0] time_difference(input logic [TIME_W-1:0] later,
+                                                         input logic [TIME_W-1:0] earlier);
+    logic [NIBBLES-1:0] carry;
+    logic [NIBBLES-1:0] equal;
+    logic [TIME_W-1:0] difference;
+    for (int n = 0; n < NIBBLES; n++) begin
+      carry[n] = later[n*NIBBLE_W+:NIBBLE_W] > earlier[n*NIBBLE_W+:NIBBLE_W];
+      equal[n] = later[n*NIBBLE_W+:NIBBLE_W] == earlier[n*NIBBLE_W+:NIBBLE_W];
+    end
+    carry[0] = carry[0] || equal[0];
+    equal[0] = 1'b0;
+
+    // carry out of nibbles 0 to n, upper positions first so that each reads the level below
+    for (int level = 0; level < MERGE_LEVELS; level++) begin
+      for (int n = NIBBLES - 1; n >= (1 << level); n--) begin
+        carry[n] = carry[n] || (equal[n] && carry[n-(1<<level)]);
+        equal[n] = equal[n] && equal[n-(1<<level)];
+      end
+    end
+
+    difference[NIBBLE_W-1:0] = later[NIBBLE_W-1:0] - earlier[NIBBLE_W-1:0];
+    for (int n = 1; n < NIBBLES; n++) begin
+      difference[n*NIBBLE_W+:NIBBLE_W] = later[n*NIBBLE_W+:NIBBLE_W] - earlier[n*NIBBLE_W+:NIBBLE_W] -
+                                         NIBBLE_W'(!carry[n-1]);
+    end
+    return difference;
+  endfunction
+
 endpackage

@@ -124,7 +124,7 @@ module lao_ctl_check
       rate_max_q <= {rate, 19'h0} - (RATE_W + 19)'(rate);
       rate_q     <= rate;
       len_q      <= len;
-      lead_q     <= entry.start - time_now;
+      lead_q     <= time_difference(entry.start, time_now);
       sync_q     <= shadow.sync_en && !entry.sec_valid;
       case (kind)
         KIND_START:  fields_ok_q <= lengths_ok && settings_ok && data_ok && phase_ok;

@@ -623,7 +623,7 @@ module lao_ctl_eval
     always_ff @(posedge clk) begin
       if (take_res) begin
         res_q       <= acq_res;
-        res_lead_q  <= acq_res.time_at - time_now;
+        res_lead_q  <= time_difference(acq_res.time_at, time_now);
         res_tload_q <= acq_tload_all[acq_res.chan];
         acq_rec     <= acq_res;
         acq_rec_gen <= ctx[acq_res.chan].gen;

@@ -102,32 +102,6 @@ package lao_nco_pkg;
     return (sec == '0) ? SEC_W'(len - SECLEN_W'(1)) : sec - SEC_W'(1);
   endfunction
 
-  // RECEIVER TIME ARITHMETIC
-  // Synthesis builds a plain + 1 and >= on 64 bits as ripple chains that take most of the cycle, so
-  // both are written here with their carries and compares formed over nibbles and merged in a tree.
-  localparam int unsigned NIBBLE_W = 4;
-  localparam int unsigned NIBBLES = TIME_W / NIBBLE_W;
-  localparam int unsigned MERGE_LEVELS = $clog2(NIBBLES);
-
-  function automatic logic [TIME_W-1:0] time_increment(input logic [TIME_W-1:0] value);
-    logic [NIBBLES-1:0] all_ones;
-    logic [NIBBLES-1:0] carry_in;
-    logic [TIME_W-1:0] sum;
-    for (int n = 0; n < NIBBLES; n++) begin
-      all_ones[n] = &value[n*NIBBLE_W+:NIBBLE_W];
-    end
-
-    // carry into each nibble, a prefix AND of the nibbles below
-    for (int n = 0; n < NIBBLES; n++) begin
-      carry_in[n] = &(all_ones | ~((NIBBLES'(1) << n) - NIBBLES'(1)));
-    end
-
-    for (int n = 0; n < NIBBLES; n++) begin
-      sum[n*NIBBLE_W+:NIBBLE_W] = value[n*NIBBLE_W+:NIBBLE_W] + NIBBLE_W'(carry_in[n]);
-    end
-    return sum;
-  endfunction
-
   // CARRIER PHASE ADD
   // The fraction add feeds the cycle count select, so its upper half is formed for both carries.
   localparam int unsigned CARR_HALF_W = CARR_W / 2;
@@ -142,26 +116,6 @@ package lao_nco_pkg;
     high_carried = {1'b0, phase[CARR_W-1:CARR_HALF_W]} + {1'b0, freq[CARR_W-1:CARR_HALF_W]} +
                    (CARR_HALF_W + 1)'(1);
     return low[CARR_HALF_W] ? {high_carried, low[CARR_HALF_W-1:0]} : {high, low[CARR_HALF_W-1:0]};
-  endfunction
-
-  // later >= earlier, unsigned
-  function automatic logic time_reached(input logic [TIME_W-1:0] later,
-                                        input logic [TIME_W-1:0] earlier);
-    logic [NIBBLES-1:0] greater;
-    logic [NIBBLES-1:0] equal;
-    for (int n = 0; n < NIBBLES; n++) begin
-      greater[n] = later[n*NIBBLE_W+:NIBBLE_W] > earlier[n*NIBBLE_W+:NIBBLE_W];
-      equal[n]   = later[n*NIBBLE_W+:NIBBLE_W] == earlier[n*NIBBLE_W+:NIBBLE_W];
-    end
-
-    // merge neighbours, the upper one deciding unless it is equal
-    for (int level = 0; level < MERGE_LEVELS; level++) begin
-      for (int n = 0; n < (NIBBLES >> (level + 1)); n++) begin
-        greater[n] = greater[2*n+1] || (equal[2*n+1] && greater[2*n]);
-        equal[n]   = equal[2*n+1] && equal[2*n];
-      end
-    end
-    return greater[0] || equal[0];
   endfunction
 
 endpackage
