@@ -466,6 +466,8 @@ package lao_pkg;
                                                          input logic [TIME_W-1:0] earlier);
     logic [NIBBLES-1:0] carry;
     logic [NIBBLES-1:0] equal;
+    logic [NIBBLE_W-1:0] exact;
+    logic [NIBBLE_W-1:0] borrowed;
     logic [TIME_W-1:0] difference;
     for (int n = 0; n < NIBBLES; n++) begin
       carry[n] = later[n*NIBBLE_W+:NIBBLE_W] > earlier[n*NIBBLE_W+:NIBBLE_W];
@@ -482,10 +484,13 @@ package lao_pkg;
       end
     end
 
+    // Both nibble differences are formed and the carry only selects one. With the carry fed into
+    // the nibble subtract, synthesis shared it with the compares and rebuilt a ripple chain.
     difference[NIBBLE_W-1:0] = later[NIBBLE_W-1:0] - earlier[NIBBLE_W-1:0];
     for (int n = 1; n < NIBBLES; n++) begin
-      difference[n*NIBBLE_W+:NIBBLE_W] = later[n*NIBBLE_W+:NIBBLE_W] - earlier[n*NIBBLE_W+:NIBBLE_W] -
-                                         NIBBLE_W'(!carry[n-1]);
+      exact    = later[n*NIBBLE_W+:NIBBLE_W] - earlier[n*NIBBLE_W+:NIBBLE_W];
+      borrowed = later[n*NIBBLE_W+:NIBBLE_W] + ~earlier[n*NIBBLE_W+:NIBBLE_W];
+      difference[n*NIBBLE_W+:NIBBLE_W] = carry[n-1] ? exact : borrowed;
     end
     return difference;
   endfunction
