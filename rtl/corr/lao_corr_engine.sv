@@ -192,7 +192,7 @@ module lao_corr_engine
     meta_next = meta_base;
     if (ctl_p1.acc) begin
       meta_next.count = meta_base.count + 1'b1;
-      meta_next.sat   = meta_base.sat | (|tap_sat);
+      meta_next.sat   = meta_base.sat | (!ctl_p1.istart && (|tap_sat));
     end
   end
 
@@ -245,7 +245,7 @@ module lao_corr_engine
       prod_t prod_p1;
       acc_t sum_rf[SLOTS];
       acc_t sum_p1;
-      acc_t sum_base;
+      acc_t prod_sum;
       acc_t sum_next;
       acc_t sum_buf[SLOTS];
       logic signed [ACC_W:0] add_i;
@@ -278,10 +278,22 @@ module lao_corr_engine
       end
 
       // saturating accumulate
-      assign sum_base = ctl_p1.istart ? '0 : sum_p1;
-      assign add_i    = sat_add(sum_base.i, prod_p1.i);
-      assign add_q    = sat_add(sum_base.q, prod_p1.q);
-      assign sum_next = ctl_p1.acc ? '{i: add_i[ACC_W-1:0], q: add_q[ACC_W-1:0]} : sum_base;
+      // The add reads sum_p1 ahead of the istart select to keep istart off the carry chain. A
+      // product alone never saturates, so on istart the product is the new sum and tap_sat is
+      // masked.
+      assign add_i    = sat_add(sum_p1.i, prod_p1.i);
+      assign add_q    = sat_add(sum_p1.q, prod_p1.q);
+      assign prod_sum = '{i: ACC_W'(prod_p1.i), q: ACC_W'(prod_p1.q)};
+
+      always_comb begin
+        unique case ({ctl_p1.istart, ctl_p1.acc})
+          2'b11:   sum_next = prod_sum;
+          2'b10:   sum_next = '0;
+          2'b01:   sum_next = '{i: add_i[ACC_W-1:0], q: add_q[ACC_W-1:0]};
+          default: sum_next = sum_p1;
+        endcase
+      end
+
       assign tap_sat[t] = add_i[ACC_W] | add_q[ACC_W];
 
       always_ff @(posedge clk) begin
