@@ -117,6 +117,17 @@ module lao_trk_filt
     rate_round = rate_sum_q >>> 8;
   end
 
+  // CODE AID SUM
+  logic signed [FILT_W+3:0] rate_aid_sum;
+
+  lao_trk_add #(
+    .WIDTH(FILT_W + 4)
+  ) u_add_aid (
+    .a  (rate_part),
+    .b  ((FILT_W + 4)'(prod[8] >>> 14)),
+    .sum(rate_aid_sum)
+  );
+
   // FILTER STEPS
   // Every filter add is registered before its saturation, because both do not fit in one cycle.
   always_ff @(posedge clk) begin
@@ -154,7 +165,7 @@ module lao_trk_filt
         end
       end
 
-      step[6]: rate_sum_q <= rate_part + (FILT_W + 4)'(prod[8] >>> 14);
+      step[6]: rate_sum_q <= rate_aid_sum;
 
       step[7]: begin
         if (rate_round < 0) begin
