@@ -36,6 +36,7 @@ module lao_nco_seq_fv
   logic              seq_meas;
   logic              seq_tload;
   logic [TIME_W-1:0] time_now;
+  logic              tload_issued;
 
   lao_nco_seq u_seq (
       .clk            (clk),
@@ -48,7 +49,8 @@ module lao_nco_seq_fv
       .seq_time       (seq_time),
       .seq_meas       (seq_meas),
       .seq_tload      (seq_tload),
-      .time_now       (time_now)
+      .time_now       (time_now),
+      .tload_issued   (tload_issued)
   );
 
   logic unused_outputs;
@@ -96,6 +98,11 @@ module lao_nco_seq_fv
   // a taken sample starts at slot 0 in the next cycle, and slot 0 starts only a taken sample
   a_take_starts :
   assert property (@(posedge clk) !rst_n || !took || (seq_valid && seq_slot == '0));
+  // the load pulse marks slot 0 of a loaded sample and nothing else
+  a_tload_issued :
+  assert property (@(posedge clk)
+      !rst_n || tload_issued == (seq_valid && seq_slot == '0 && seq_tload));
+
   a_start_taken :
   assert property (@(posedge clk) !rst_n || !(seq_valid && seq_slot == '0) || took);
 

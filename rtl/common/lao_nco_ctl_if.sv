@@ -14,6 +14,7 @@ interface lao_nco_ctl_if;
   // receiver time
   logic [TIME_W-1:0] time_load_value;  // taken by the sample marked at the intake
   logic [TIME_W-1:0] time_now;         // time of the next sample to be issued
+  logic              tload_issued;     // pulse, time_now has just taken the loaded time
 
   // measurement latches
   logic              meas_done;        // pulse, every channel has latched the measurement sample
@@ -27,14 +28,14 @@ interface lao_nco_ctl_if;
 
   modport ctl(output req_valid, output req, input req_ready, input rsp_valid, input rsp,
               input commit_valid, input commit, output time_load_value,
-              input time_now, input meas_done, input meas_time,
+              input time_now, input tload_issued, input meas_done, input meas_time,
               output meas_rd_chan, input meas_rd_data, input running, input late_update);
   modport nco(input req_valid, input req, output req_ready, output rsp_valid, output rsp,
               output commit_valid, output commit, input time_load_value,
-              output time_now, output meas_done, output meas_time,
+              output time_now, output tload_issued, output meas_done, output meas_time,
               input meas_rd_chan, output meas_rd_data, output running, output late_update);
   modport mon(input req_valid, input req, input req_ready, input rsp_valid, input rsp,
               input commit_valid, input commit, input time_load_value,
-              input time_now, input meas_done, input meas_time,
+              input time_now, input tload_issued, input meas_done, input meas_time,
               input meas_rd_chan, input meas_rd_data, input running, input late_update);
 endinterface

@@ -70,7 +70,8 @@ module lao_nco
       .seq_time       (seq_time),
       .seq_meas       (seq_meas),
       .seq_tload      (seq_tload),
-      .time_now       (ctl.time_now)
+      .time_now       (ctl.time_now),
+      .tload_issued   (ctl.tload_issued)
   );
 
   // slot bus delayed to meet the ticks

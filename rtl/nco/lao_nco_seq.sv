@@ -13,7 +13,8 @@ module lao_nco_seq
     output logic             [TIME_W-1:0] seq_time,
     output logic                          seq_meas,
     output logic                          seq_tload,
-    output logic             [TIME_W-1:0] time_now
+    output logic             [TIME_W-1:0] time_now,
+    output logic                          tload_issued
 );
 
   localparam int unsigned GAP_W = $clog2(MEAS_HOLDOFF + 1);
@@ -70,6 +71,12 @@ module lao_nco_seq
       seq_tload <= 1'b0;
       ready_q   <= 1'b1;
     end
+  end
+
+  // Goes high with slot 0 of the loaded sample, the first cycle in which time_now is the new time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) tload_issued <= 1'b0;
+    else tload_issued <= take && smp_in.tload;
   end
 
   always_ff @(posedge clk) begin
