@@ -210,6 +210,7 @@ module lao_ctl
       .nco_commit      (nco.commit),
       .time_now        (nco.time_now),
       .time_load       (intake_csr.time_load),
+      .tload_issued    (nco.tload_issued),
       .code_idle       (code_idle),
       .code_busy       (code_ctl.code_busy[NUM_CH-1:0]),
       .rpt_valid       (rpt_in.rpt_valid),

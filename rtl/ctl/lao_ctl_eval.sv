@@ -29,6 +29,7 @@ module lao_ctl_eval
     input  nco_commit_t              nco_commit,
     input  logic        [TIME_W-1:0] time_now,
     input  logic                     time_load,         // CTRL write with TIME_LOAD, one cycle late
+    input  logic                     tload_issued,      // pulse, time_now is the loaded time
 
     // CODE OWNERSHIP
     output logic [NUM_CH-1:0] code_idle,
@@ -190,6 +191,22 @@ module lao_ctl_eval
     is_acquire <= entry_q.op == OP_ACQUIRE;
   end
 
+  // TIME LOAD AGAINST A START
+  // A loaded sample issued after the start was checked and before its request reaches the lane
+  // is swept before the start is armed, so the lane would arm it under the new time. The start
+  // is failed here instead. The check reads time_now in EV_ENTRY, and the handoff lead at the
+  // take, so a pulse in either of those cycles has already moved the time that was checked.
+  logic tload_seen;  // a loaded sample was issued since the check
+  logic start_stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tload_seen <= 1'b0;
+    else if (ev_state == EV_IDLE || ev_state == EV_ENTRY) tload_seen <= 1'b0;
+    else if (tload_issued) tload_seen <= 1'b1;
+  end
+
+  assign start_stale = !is_acquire && !running_q && (tload_seen || tload_issued);
+
   // EVALUATOR
   logic      [1:0] arm_mode;
   logic            accept;  // the decision starts a request
@@ -205,7 +222,8 @@ module lao_ctl_eval
   assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;
   assign res_match = cur_ctx_q.fl_valid && cur_ctx_q.fl_op == OP_ACQUIRE &&
                      cur_ctx_q.fl_phase == PH_ACQ && cur_ctx_q.fl_tag == res_q.tag;
-  assign handoff = res_match && !res_q.range_err && !res_tload_q && res_q.detected && res_on_time;
+  assign handoff = res_match && !res_q.range_err && !res_tload_q && res_q.detected && res_on_time &&
+                   !tload_issued;
 
   always_comb begin
     ev_next = ev_state;
@@ -214,7 +232,8 @@ module lao_ctl_eval
       EV_ENTRY:      ev_next = EV_CHECK;
       EV_CHECK:      if (check_valid) ev_next = EV_DECIDE;
       EV_DECIDE: begin
-        if (accept) ev_next = is_acquire ? EV_ACQ_REQ : EV_NCO_REQ;
+        if (accept && !start_stale) ev_next = is_acquire ? EV_ACQ_REQ : EV_NCO_REQ;
+        else if (accept) ev_next = EV_IDLE;
         else if (!reserved && !illegal && is_release && running_q) begin
           ev_next = EV_NCO_REQ;
         end else begin
@@ -293,7 +312,7 @@ module lao_ctl_eval
           if (accept) begin
             if (entry_q.op == OP_ACQUIRE) begin
               acq_req_valid <= 1'b1;
-            end else begin
+            end else if (!start_stale) begin
               nco_req_valid    <= 1'b1;
               rsp_kind         <= WAIT_ARM;
               loop_stage_valid <= 1'b1;
@@ -435,6 +454,10 @@ module lao_ctl_eval
           action        = A_CPL_NEW;
           action_code   = CPL_REJECTED;
           action_reason = RSN_RANGE;
+        end else if (!is_acquire && start_stale) begin
+          action        = A_CPL_NEW;
+          action_code   = CPL_FAILED;
+          action_reason = RSN_TIME_LOAD;
         end else if (!is_acquire) begin
           action = A_ARM;
         end
@@ -448,6 +471,7 @@ module lao_ctl_eval
           else if (res_tload_q) action = A_RES_TLOAD;
           else if (!res_q.detected) action = A_RES_FAIL;
           else if (!res_on_time) action = A_RES_LATE;
+          else if (tload_issued) action = A_RES_TLOAD;
           else action = A_HANDOFF;
         end
       end
