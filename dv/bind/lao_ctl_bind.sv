@@ -27,6 +27,7 @@ bind lao_ctl lao_ctl_chk #(
     .rsp           (nco.rsp),
     .commit_valid  (nco.commit_valid),
     .commit        (nco.commit),
+    .tload_issued  (nco.tload_issued),
     .queue_pop     (queue_pop),
     .queue_pop_chan(queue_pop_chan),
     .queue_count   (queue_count),

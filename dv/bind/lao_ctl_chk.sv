@@ -35,6 +35,7 @@ module lao_ctl_chk
     input nco_rsp_t    rsp,
     input logic        commit_valid,
     input nco_commit_t commit,
+    input logic        tload_issued,
 
     // COMMANDS AND COMPLETIONS
     input logic                                queue_pop,
@@ -352,5 +353,26 @@ module lao_ctl_chk
                      visit && visit_chan == CHAN_W'(c) |-> queue_count[c] != '0)
     else $error("channel %0d: visited with an empty command queue", c);
   end
+
+  // A loaded sample issued while a start is being decided, after its check read time_now, must
+  // keep the start from reaching the NCO unit.
+  logic load_after_check;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_after_check <= 1'b0;
+    end else if (ev_state == lao_ctl_pkg::EV_IDLE || ev_state == lao_ctl_pkg::EV_ENTRY) begin
+      load_after_check <= 1'b0;
+    end else if (tload_issued && (ev_state == lao_ctl_pkg::EV_CHECK ||
+                                  ev_state == lao_ctl_pkg::EV_DECIDE ||
+                                  ev_state == lao_ctl_pkg::EV_RES)) begin
+      load_after_check <= 1'b1;
+    end
+  end
+
+  a_no_start_after_checked_load:
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid && req.kind == NREQ_START |-> !load_after_check)
+  else $error("channel %0d: start requested after a loaded sample that followed its check", req.chan);
 
 endmodule

@@ -337,6 +337,12 @@ module tb;
   bit commit_at_answer = 1'b0;
   bit commit_sent = 1'b0;
   bit nco_stall = 1'b0;  // hold req_ready low
+  bit nco_ready = 1'b0;  // hold req_ready high
+  longint unsigned load_cycle = 0;  // cycle of the load pulse, 0 for none
+  longint unsigned load_pulse_at = 0;
+  logic [63:0] load_jump;
+  bit load_failed[NCH];
+  bit load_escaped[NCH];  // a start armed after the load swept its slot
   longint unsigned nco_req_at[NCH];
 
   initial begin
@@ -346,6 +352,7 @@ module tb;
     nco.commit_valid = 0;
     nco.commit       = '0;
     nco.time_now     = time_now;
+    nco.tload_issued = 0;
     nco.meas_done    = 0;
     nco.meas_time    = '0;
     nco.meas_rd_data = '0;
@@ -361,7 +368,9 @@ module tb;
 
   always @(posedge clk) begin
     if (cycle % 3 == 0) time_now = time_now + 1;
-    nco.time_now <= time_now;
+    if (load_cycle != 0 && cycle + 1 == load_cycle) time_now = time_now + load_jump;
+    nco.time_now     <= time_now;
+    nco.tload_issued <= load_cycle != 0 && cycle + 1 == load_cycle;
   end
 
   task automatic nco_commit(int c, bit failed);
@@ -389,6 +398,16 @@ module tb;
         nco_ch[c].gen     = 0;
       end
     end else begin
+      // the loaded sample sweeps slot s in the cycle P + s, ahead of any request of that cycle
+      if (nco.tload_issued) load_pulse_at = cycle;
+      foreach (nco_ch[c]) begin
+        if (load_pulse_at != 0 && cycle == load_pulse_at + c % SLOTS && nco_ch[c].armed &&
+            nco_ch[c].kind == NREQ_START) begin
+          load_failed[c] = 1;
+          nco_ch[c].commit_in = 0;
+        end
+      end
+
       // request taken
       if (nco.req_valid && nco.req_ready) begin
         int c;
@@ -407,6 +426,10 @@ module tb;
             nco_ch[c].kind      = nco.req.kind;
             nco_ch[c].cfg       = nco.req.cfg;
             nco_ch[c].commit_in = hold_commits ? -1 : $urandom_range(12, 60);
+            if (load_pulse_at != 0 && nco.req.kind == NREQ_START &&
+                cycle >= load_pulse_at + c % SLOTS) begin
+              load_escaped[c] = 1;
+            end
           end
           NREQ_RELEASE: begin
             nco_ch[c].armed   = 0;
@@ -456,8 +479,9 @@ module tb;
         done = commit_sent;
         foreach (nco_ch[c]) begin
           if (!done && nco_ch[c].armed && nco_ch[c].commit_in == 0) begin
-            nco_commit(c, fail_next_start && nco_ch[c].kind == NREQ_START);
-            if (fail_next_start && nco_ch[c].kind == NREQ_START) fail_next_start = 0;
+            nco_commit(c, (fail_next_start && nco_ch[c].kind == NREQ_START) || load_failed[c]);
+            if (load_failed[c]) load_failed[c] = 0;
+            else if (fail_next_start && nco_ch[c].kind == NREQ_START) fail_next_start = 0;
             done = 1;
           end else if (nco_ch[c].armed && nco_ch[c].commit_in > 0) begin
             nco_ch[c].commit_in--;
@@ -466,7 +490,7 @@ module tb;
       end
     end
     #1;
-    nco.req_ready = nco_stall ? 1'b0 : 1'($urandom_range(0, 3) != 0);
+    nco.req_ready = nco_stall ? 1'b0 : nco_ready ? 1'b1 : 1'($urandom_range(0, 3) != 0);
     foreach (nco_ch[c]) nco.running[c] = nco_ch[c].running;
   end
 
@@ -2233,6 +2257,94 @@ module tb;
     tload_two_searches();
   endtask
 
+  // TIME LOAD AGAINST A START
+  // The loaded sample is issued about d cycles after the CMD write of a start, and moves the time so
+  // far ahead that the start is out of range under the new time. A start checked after the load
+  // is rejected for range, any other fails with reason 7, and none is armed after the load has
+  // swept its slot. The rejections must all come before the failures in d.
+  task automatic tload_start(int c, int d, output int reason);
+    int tag;
+    int at;
+    int starts;
+    logic [31:0] count;
+    logic [31:0] v;
+
+    stage_start(c);
+    rd(base(c) + R_CPL_COUNT, count);
+    starts = start_requests(c);
+    load_escaped[c] = 0;
+    load_pulse_at = 0;
+    load_jump = 64'h0000_0100_0000_0000;
+    fast_bus = 1;
+    nco_ready = 1;
+    @(posedge clk);
+    load_cycle = cycle + 2 + longint'(d + 2);
+    wait_cycles(3);
+    command(c, OP_TRACK_E5A, tag);
+    d = int'(longint'(load_cycle) - longint'(write_accepted));
+    while (cycle <= load_cycle + 4) @(posedge clk);
+    load_cycle = 0;
+    fast_bus = 0;
+
+    reason = -1;
+    if (load_escaped[c]) begin
+      errors++;
+      $error("channel %0d load at %0d: start armed %0d cycles after the load pulse", c, d,
+             nco_req_at[c] - load_pulse_at);
+      nco_ready = 0;
+      command(c, OP_RELEASE, at);
+      expect_cpl(c, at, OP_RELEASE, CPL_DONE, RSN_NONE);
+      return;
+    end
+
+    at = -1;
+    for (int n = 0; n < 4000 && at == -1; n++) begin
+      at = find_status(c, tag);
+      if (at == -1) @(posedge clk);
+    end
+    nco_ready = 0;
+    `CHECK(at >= 0, $sformatf("channel %0d tag %0d: %s", c, tag,
+                              at == -1 ? "no completion" : "two completions"))
+    if (at >= 0) begin
+      reason = int'(rx_words[at+1][19:16]);
+      `CHECK((rx_words[at+1][15:12] == 4'(CPL_REJECTED) && reason == RSN_RANGE) ||
+             (rx_words[at+1][15:12] == 4'(CPL_FAILED) && reason == RSN_TIME_LOAD),
+             $sformatf("channel %0d load at %0d: completion %0d reason %0d", c, d,
+                       rx_words[at+1][15:12], reason))
+    end
+    wait_cycles(80);
+    `CHECK(find_status(c, tag) == at, $sformatf("channel %0d load at %0d: second completion", c, d))
+    expect_state(c, ST_IDLE);
+    `CHECK(!nco_ch[c].armed, $sformatf("channel %0d load at %0d: NCO left armed", c, d))
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count + 1, $sformatf("channel %0d: CPL_COUNT %0d, expected %0d", c, v, count + 1))
+    if (reason == RSN_RANGE) begin
+      `CHECK(start_requests(c) == starts, $sformatf("channel %0d: start requested", c))
+    end
+  endtask
+
+  task automatic test_tload_start();
+    int reason;
+    bit failed_seen;
+    int first_fail[SLOTS];
+
+    for (int c = 3; c < 3 + SLOTS; c++) begin
+      failed_seen = 0;
+      first_fail[c%SLOTS] = -1;
+      for (int d = -2; d <= 14; d++) begin
+        tload_start(c, d, reason);
+        if (reason == RSN_TIME_LOAD && !failed_seen) first_fail[c%SLOTS] = d;
+        `CHECK(!(failed_seen && reason == RSN_RANGE),
+               $sformatf("channel %0d: range rejection after a failure, load at %0d", c, d))
+        failed_seen = failed_seen || reason == RSN_TIME_LOAD;
+      end
+      `CHECK(first_fail[c%SLOTS] > -2, $sformatf("channel %0d: no rejection in the sweep", c))
+      `CHECK(failed_seen, $sformatf("channel %0d: no failure in the sweep", c))
+    end
+    `CHECK(first_fail[0] == first_fail[1] && first_fail[1] == first_fail[2],
+           "the check cycle depends on the slot")
+  endtask
+
   // CODE WRITE AGAINST EVALUATION
   // A burst either writes the whole code before the command takes effect, which waits for it, or is
   // refused. One accepted up to two cycles after the CMD write is written, a later one is refused.
@@ -2400,6 +2512,7 @@ module tb;
       "cancel_meets_commit": test_cancel_meets_commit();
       "handoff_late":        test_handoff_late();
       "tload_acq":           test_tload_acq();
+      "tload_start":         test_tload_start();
       "code_gate":           test_code_gate();
       "cmd_strobes":         test_cmd_strobes();
       default: begin
