@@ -61,6 +61,11 @@ cycles. In slot s engine e serves channel 3e + s. The receiver time counter is 6
 time of the next sample to be issued. Every issued sample carries that value and the counter then
 increments. It resets to 0.
 
+The sample that carries the time-load mark is issued with the loaded time, and in its slot 0 the
+counter already holds the loaded time plus one. The NCO unit raises ``tload_issued`` towards
+control for exactly that cycle. Control compares it with the cycles of its own checks to tell a
+start judged under the old time from one judged under the new time.
+
 Carrier NCO
 -----------
 

@@ -221,3 +221,15 @@ documents only. Each row still open in this release is also a known issue in the
        handed over after the load), the control checker's assertions
        ``a_no_handoff_after_time_load`` and ``a_time_load_fails_acquire``, ``formal-ctl_eval``
        (no handoff start and a reason 7 failure after such a load, proved unbounded)
+   * - A start is checked against the receiver time some cycles before it is armed in the NCO unit.
+       A loaded sample issued in between is swept before the start is armed, so the start is armed
+       under the new time after being judged under the old one and is never failed.
+     - high
+     - Partly fixed. The NCO unit reports the cycle in which the loaded sample is issued, and the
+       evaluator fails the start with reason 7 instead of requesting it when that cycle falls after
+       its check and up to its decision. Open for a load issued in the very cycle in which the
+       request is accepted, on a channel served in slot 0, because the lane sweeps the slot before
+       it takes the request of the same cycle.
+     - ``test-ctl-tload-start`` (the load swept across the check-to-arm span on channels of all
+       three slots, fails for the open case), the control checker's assertion
+       ``a_no_start_after_checked_load``, ``formal-nco_seq`` (``a_tload_issued``)

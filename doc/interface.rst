@@ -729,6 +729,12 @@ Where requests meet
        to the cycle before control takes the result fails the acquire with reason 7 and arms nothing
    * - time load and an armed start
      - the start fails with reason 7
+   * - time load and a start being decided
+     - a start (a track command on an idle channel, or a handoff) whose range or lead check read the
+       receiver time before the loaded sample was issued, and that is not armed in the NCO unit
+       when that sample is issued, fails with reason 7 as an armed start does. The channel stays
+       IDLE, nothing is armed and exactly one completion is sent. A start checked after the loaded
+       sample was issued is judged against the new time
    * - reset in mid-transfer
      - the transfer is abandoned and the port is idle after reset
 
