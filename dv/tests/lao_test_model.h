@@ -60,6 +60,20 @@ inline tb::Expect acquire_completion(bool range_error, bool detected, bool time_
   return tb::Expect::done();
 }
 
+// START RACING A TIME LOAD
+// The start sample is chosen outside the window of the loaded time. A start evaluated after the
+// load took effect is then rejected as out of range, and one whose evaluation began before it must
+// fail with reason 7 whatever window check it passed. Around the race either is legal.
+enum class LoadOrder { LOAD_FIRST, RACE, START_FIRST };
+
+inline bool start_completion_allowed(LoadOrder order, int completion, int reason) {
+  const bool time_load = completion == LAO_FAILED && reason == LAO_RSN_TIME_LOAD;
+  const bool range = completion == LAO_REJECTED && reason == LAO_RSN_RANGE;
+  if (order == LoadOrder::LOAD_FIRST) return range;
+  if (order == LoadOrder::START_FIRST) return time_load;
+  return time_load || range;
+}
+
 // Loads a channel's codes over AXI4 in bursts that stay within a 2 KiB page.
 inline void load_codes(tb::Bench& bench, unsigned chan, const lao::ChannelCodes& codes) {
   const auto bursts = lao::split_bursts(lao::channel_beats(static_cast<int>(chan), codes),
