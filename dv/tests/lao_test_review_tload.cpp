@@ -29,6 +29,7 @@ constexpr uint64_t kWatchCycles = 8 * kSamplesPerDump;
 
 struct Trial {
   int requested = 0;
+  int hold = -1;
   int64_t offset = 0;  // CTRL accept cycle minus CMD accept cycle
   unsigned chan = 0;
   uint8_t tag = 0;
@@ -97,10 +98,13 @@ void check_silent(Bench& bench, const std::vector<Trial>& trials, const std::vec
   dumps.clear();
 }
 
+// With a hold, the load goes first and the stream pauses until `hold` cycles after the CTRL write,
+// which places the mark among the cycles the CMD write cannot reach from behind it.
 Trial run_trial(Bench& bench, std::vector<uint64_t>& sample_cycles, int requested, unsigned chan,
-                uint8_t tag, bool load_ahead) {
+                uint8_t tag, bool load_ahead, int hold = -1) {
   Trial trial;
   trial.requested = requested;
+  trial.hold = hold;
   trial.chan = chan;
   trial.tag = tag;
 
@@ -116,10 +120,17 @@ Trial run_trial(Bench& bench, std::vector<uint64_t>& sample_cycles, int requeste
   sample_cycles.clear();
   const bool load_first = requested < 0;
   const uint64_t gap = static_cast<uint64_t>(std::abs(requested));
+  const bool held = load_first && hold >= 0;
+  if (held) bench.samples.spacing = 0;
   const uint64_t first_posted = bench.cycle;
   bench.axil.zero_gap_next = true;
   AxilOpPtr first = load_first ? post_load(bench) : bench.post_command(chan, LAO_OP_TRACK_JOINT, tag, Expect());
   bench.wait_for([&] { return accepted(first); }, 200, "the first write");
+  if (held) {
+    bench.samples.forced.assign(static_cast<size_t>(hold), false);
+    bench.samples.forced.push_back(true);
+    bench.samples.spacing = 3;
+  }
   const uint64_t latency = first->accept_cycle - first_posted;
   const uint64_t target = first->accept_cycle + gap;
   while (bench.cycle + latency < target) bench.run(1);
@@ -133,6 +144,8 @@ Trial run_trial(Bench& bench, std::vector<uint64_t>& sample_cycles, int requeste
   trial.cmd_cycle = command->accept_cycle;
   trial.load_cycle = load->accept_cycle;
   trial.offset = static_cast<int64_t>(trial.load_cycle) - static_cast<int64_t>(trial.cmd_cycle);
+  bench.note("requested %+d on channel %u: CTRL accepted %+lld cycles from CMD", requested, chan,
+             static_cast<long long>(trial.offset));
 
   // the completion, with a watchdog of its own
   const auto& status = bench.records.status[chan];
@@ -241,22 +254,27 @@ LAO_TEST(review_tload_start, "top-review-tload-start") {
   bench.axil.max_gap = 0;
 
   // SWEEP
-  // Two trials well past the evaluation bound anchor the start-first side.
+  // Two trials well past the evaluation bound anchor the start-first side, and the held trials
+  // put the mark from just before the CMD write to a few cycles after it.
   std::vector<Trial> trials;
   std::vector<int> last_trial(channels, -1);
   std::vector<int> offsets;
   for (int requested = -kSweep; requested <= kSweep; ++requested) offsets.push_back(requested);
   offsets.push_back(static_cast<int>(kArmedAfter) + 12);
   offsets.push_back(static_cast<int>(kArmedAfter) + 72);
+  const size_t swept = offsets.size();
+  offsets.insert(offsets.end(), 13, -1);
   uint8_t tag = 0x10;
-  for (int requested : offsets) {
+  for (size_t n = 0; n < offsets.size(); ++n) {
+    const int requested = offsets[n];
+    const int hold = n < swept ? -1 : static_cast<int>(n - swept);
     const unsigned chan = static_cast<unsigned>(trials.size()) % channels;
     check_silent(bench, trials, last_trial, chan);
     const bool load_ahead = (trials.size() & 1) == 0;
-    trials.push_back(run_trial(bench, sample_cycles, requested, chan, tag, load_ahead));
+    trials.push_back(run_trial(bench, sample_cycles, requested, chan, tag, load_ahead, hold));
     const Trial& trial = trials.back();
-    bench.note("requested %+3d offset %+4lld mark %+4lld %-11s channel %2u: completion %d reason %d, state %u%s",
-               trial.requested, static_cast<long long>(trial.offset),
+    bench.note("requested %+3d hold %2d offset %+4lld mark %+4lld %-11s channel %2u: completion %d reason %d, state %u%s",
+               trial.requested, trial.hold, static_cast<long long>(trial.offset),
                static_cast<long long>(trial.mark_cycle) - static_cast<long long>(trial.cmd_cycle),
                order_name(trial.order), trial.chan, trial.completion, trial.reason, trial.state,
                trial.passed ? "" : "  FAIL");
