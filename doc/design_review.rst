@@ -231,5 +231,6 @@ documents only. Each row still open in this release is also a known issue in the
        request is accepted, on a channel served in slot 0, because the lane sweeps the slot before
        it takes the request of the same cycle.
      - ``test-ctl-tload-start`` (the load swept across the check-to-arm span on channels of all
-       three slots, fails for the open case), the control checker's assertion
+       three slots, fails for the open case), ``test-top-review-tload-start`` (96 trials at the
+       ports, the one in the open case fails), the control checker's assertion
        ``a_no_start_after_checked_load``, ``formal-nco_seq`` (``a_tload_issued``)
