@@ -64,7 +64,10 @@ increments. It resets to 0.
 The sample that carries the time-load mark is issued with the loaded time, and in its slot 0 the
 counter already holds the loaded time plus one. The NCO unit raises ``tload_issued`` towards
 control for exactly that cycle. Control compares it with the cycles of its own checks to tell a
-start judged under the old time from one judged under the new time.
+start judged under the old time from one judged under the new time. A start request that the lane
+takes in the very cycle in which the loaded sample passes the request's slot is armed after that
+slot's check, so the lane marks it and fails it on the slot's next visit, as it fails a start that
+was armed before the load.
 
 Carrier NCO
 -----------

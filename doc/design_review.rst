@@ -225,12 +225,12 @@ documents only. Each row still open in this release is also a known issue in the
        A loaded sample issued in between is swept before the start is armed, so the start is armed
        under the new time after being judged under the old one and is never failed.
      - high
-     - Partly fixed. The NCO unit reports the cycle in which the loaded sample is issued, and the
+     - Fixed. The NCO unit reports the cycle in which the loaded sample is issued, and the
        evaluator fails the start with reason 7 instead of requesting it when that cycle falls after
-       its check and up to its decision. Open for a load issued in the very cycle in which the
-       request is accepted, on a channel served in slot 0, because the lane sweeps the slot before
-       it takes the request of the same cycle.
+       its check and up to its decision. A request that the lane takes in the cycle in which the
+       loaded sample passes its slot (a channel of slot 0 whose request leaves in the reported
+       cycle) is marked by the lane and failed on the slot's next visit.
      - ``test-ctl-tload-start`` (the load swept across the check-to-arm span on channels of all
-       three slots, fails for the open case), ``test-top-review-tload-start`` (96 trials at the
-       ports, the one in the open case fails), the control checker's assertion
+       three slots), ``test-top-review-tload-start`` (96 trials at the ports), the control
+       checker's assertion
        ``a_no_start_after_checked_load``, ``formal-nco_seq`` (``a_tload_issued``)

@@ -89,6 +89,9 @@ module lao_nco_lane
   logic start_wait;
   logic start_now;
   logic start_fail;
+  logic [SLOTS-1:0] load_missed_q;  // a start armed in the cycle a loaded sample swept its slot
+  logic [SLOTS-1:0] load_missed_d;
+  logic cur_load_missed;
   logic prefill;
   logic boundary;
   logic commit_now;
@@ -110,6 +113,7 @@ module lao_nco_lane
     cur_owed     = '0;
     cur_due      = 1'b0;
     cur_ended    = 1'b0;
+    cur_load_missed = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if (seq_slot == SLOT_W'(s)) begin
         cur          = state_q[s];
@@ -124,14 +128,15 @@ module lao_nco_lane
         cur_owed     = upd_owed_q[s];
         cur_due      = time_reached(seq_time, arm_cfg_q[s].start_time);
         cur_ended    = state_q[s].epochs >= state_q[s].e_end;
+        cur_load_missed = load_missed_q[s];
       end
     end
   end
 
   assign start_wait = seq_valid && !cur_run && cur_armed && (cur_kind == NREQ_START);
-  assign start_fail = start_wait && seq_tload;
-  assign start_now = start_wait && !seq_tload && cur_due;
-  assign prefill = start_wait && !seq_tload && !start_now;
+  assign start_fail = start_wait && (seq_tload || cur_load_missed);
+  assign start_now = start_wait && !seq_tload && !cur_load_missed && cur_due;
+  assign prefill = start_wait && !seq_tload && !cur_load_missed && !start_now;
   assign boundary = seq_valid && cur_run && cur.integ && cur_ended;
   assign commit_now = boundary && cur_armed && (cur_kind != NREQ_START);
   assign apply_now = boundary && !commit_now && cur_upd_pend && (cur_upd.gen == cur_gen);
@@ -173,6 +178,7 @@ module lao_nco_lane
     notice_failed_d = notice_failed_q;
     upd_pend_d      = upd_pend_q;
     late_d          = '0;
+    load_missed_d   = load_missed_q;
     for (int s = 0; s < SLOTS; s++) begin
       gen_d[s]        = gen_q[s];
       done_time_d[s]  = done_time_q[s];
@@ -189,6 +195,7 @@ module lao_nco_lane
 
     // slot events
     if (seq_valid) begin
+      load_missed_d[seq_slot] = 1'b0;
       if (start_now || commit_now) begin
         run_d[seq_slot]           = 1'b1;
         gen_d[seq_slot]           = gen_next;
@@ -243,6 +250,10 @@ module lao_nco_lane
           cfg_sent_d[req_slot] = 1'b0;
           done_d[req_slot]     = 1'b0;
           rsp_result           = NRSP_ARMED;
+
+          // The loaded sample has just passed this slot, so the start fails on its next visit.
+          load_missed_d[req_slot] = req_kind == NREQ_START && seq_valid && seq_tload &&
+                                    seq_slot == req_slot;
         end
         NREQ_RELEASE: begin
           run_d[req_slot]      = 1'b0;
@@ -278,6 +289,7 @@ module lao_nco_lane
       notice_failed_q <= '0;
       upd_pend_q      <= '0;
       late_q          <= '0;
+      load_missed_q   <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         gen_q[s]      <= '0;
         upd_owed_q[s] <= '0;
@@ -291,6 +303,7 @@ module lao_nco_lane
       notice_failed_q <= notice_failed_d;
       upd_pend_q      <= upd_pend_d;
       late_q          <= late_d;
+      load_missed_q   <= load_missed_d;
       for (int s = 0; s < SLOTS; s++) begin
         gen_q[s]      <= gen_d[s];
         upd_owed_q[s] <= upd_owed_d[s];

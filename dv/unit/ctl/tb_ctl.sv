@@ -426,8 +426,13 @@ module tb;
             nco_ch[c].kind      = nco.req.kind;
             nco_ch[c].cfg       = nco.req.cfg;
             nco_ch[c].commit_in = hold_commits ? -1 : $urandom_range(12, 60);
+            // A start taken in the cycle that sweeps its slot fails on the next visit.
             if (load_pulse_at != 0 && nco.req.kind == NREQ_START &&
-                cycle >= load_pulse_at + c % SLOTS) begin
+                cycle == load_pulse_at + c % SLOTS) begin
+              load_failed[c] = 1;
+              nco_ch[c].commit_in = SLOTS;
+            end else if (load_pulse_at != 0 && nco.req.kind == NREQ_START &&
+                         cycle > load_pulse_at + c % SLOTS) begin
               load_escaped[c] = 1;
             end
           end

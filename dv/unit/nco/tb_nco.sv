@@ -101,6 +101,8 @@ module tb_nco;
   bit m_run[NUM_CHANNELS];
   logic [GEN_W-1:0] m_gen[NUM_CHANNELS];
   bit m_armed[NUM_CHANNELS];
+  bit m_load_missed[NUM_CHANNELS];  // start taken in the cycle the loaded sample passed its slot
+  int m_load_cycle[NUM_CHANNELS] = '{default: -1};  // slot cycle of the last loaded sample
   logic [2:0] m_kind[NUM_CHANNELS];
   chan_cfg_t m_cfg[NUM_CHANNELS];
   bit m_cfg_sent[NUM_CHANNELS];
@@ -199,13 +201,17 @@ module tb_nco;
     longint old_pos;
     int     slew_chips;
     bit     back_wrap;
+    bit     missed;
     tk        = '0;
     cf        = '0;
     check_cfg = 1'b0;
 
     // armed start: load, drop on a time load, or prefill
+    if (tload) m_load_cycle[ch] = p1_cycle;
+    missed = m_load_missed[ch];
+    m_load_missed[ch] = 1'b0;
     if (!m_run[ch] && m_armed[ch] && m_kind[ch] == NREQ_START) begin
-      if (tload) begin
+      if (tload || missed) begin
         m_armed[ch] = 1'b0;
         exp_commit[ch].push_back('{chan: CHAN_W'(ch), gen: m_gen[ch], failed: 1'b1, time_at: t
                                  });
@@ -458,6 +464,7 @@ module tb_nco;
         m_cfg_sent[ch] = 1'b0;
         m_done[ch]     = 1'b0;
         rsp.result     = NRSP_ARMED;
+        m_load_missed[ch] = req.kind == NREQ_START && cycle == m_load_cycle[ch];
         if (req.kind == NREQ_START && req.cfg.start_time < ctl.time_now) begin
           cover_count[CV_START_PAST]++;
         end
