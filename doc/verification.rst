@@ -70,14 +70,16 @@ A failed, undecided or timed-out task fails the target. Each task keeps its log 
    * - ``nco_seq``
      - ``lao_nco_seq``
      - Every taken sample is served on slots 0, 1 and 2 in turn, exactly once, with no gap, and with
-       its own sample and time, so every channel is serviced once per sample.
+       its own sample and time, so every channel is serviced once per sample. The time-load report
+       to control is high exactly in slot 0 of a sample that carries the time-load mark.
      - none
    * - ``ctl_eval``
      - ``lao_ctl_eval``, 2 channels
      - No completion without a command, at most one command open per channel, an open command is
        always held by its channel or by the evaluator, and no pop from an empty queue. Together
-       these give exactly one completion per accepted command. The cover task reaches rejected,
-       superseded and release completions.
+       these give exactly one completion per accepted command. A search met by a time load is
+       failed with reason 7 and never handed off. The cover task reaches rejected, superseded and
+       release completions.
      - Queues and the range-check verdict are free.
    * - ``trk_queue``
      - ``lao_trk_queue``, depth 4
@@ -479,8 +481,22 @@ the interface specification.
    * - ``top-review-handoff-late``
      - An on-time handoff completes done and the started channel's dumps match the model. The late
        half holds the output stream and fills idle channels' queues, then expects the acquire to
-       fail with reason 8. It fails, because a held stream does not delay the evaluator (see the
-       known issues), so only the on-time half is a result.
+       fail with reason 8. It fails, because a held stream does not delay the evaluator and a
+       backlog of one command per channel delays a result by at most 339 cycles, short of the 576
+       that a late handoff needs at 120 Msps (see the known issues). Only the on-time half is a
+       result.
+   * - ``top-review-tload-acq``
+     - A time load well inside a search that detects and one inside a search on noise both fail
+       the acquire with reason 7, with the acquisition record sent, the channel IDLE and no dump
+       after it. A load well before an acquire leaves it done and bit-exact, a load after the take
+       drops the armed handoff start with reason 7, and a fresh acquire on the same channel is
+       bit-exact again. The scoreboard follows a search across a load and compares its record on
+       the search fields only.
+   * - ``top-review-tload-start``
+     - 96 trials of a track-joint with a start sample and a time load at cycle offsets from -40 to
+       +40 around its ``CMD`` write, with short stream holds that place the loaded sample next to
+       it. Each start must be rejected as out of range under the new time or fail with reason 7,
+       and the channel must send no dump. One trial fails (known issues).
    * - ``top-review-code-eval``
      - Code bursts at cycle offsets from -8 to +40 around the ``CMD`` write of a track-joint or an
        acquire on one IDLE channel, with short and long bursts and with releases of other channels
@@ -557,6 +573,9 @@ A line counts as control when it names a condition or a handshake (``if``, ``cas
 control rows from the shuffled order. Rows are only ever appended, and a row leaves the table only
 when its mutant does not build or its line is gone.
 
+Rows ``ctl-009`` and ``ctl-010`` were written by hand, outside the draw, for the time-load rule of
+acquisition searches: one flag forgets the load and one handoff ignores it.
+
 The intake unit's three rows were drawn first. The other 27 rows, 12 of them control, were shared
 among the six remaining units in proportion to their lines of logic (lines that are neither blank
 nor comments), by largest remainder.
@@ -632,7 +651,7 @@ Directed scenarios
 The scenarios reuse the harness of their unit test (bus drivers, behavioural neighbours and the
 reference model) and add their own sequence.
 
-``tb_ctl.sv`` has six. The receiver time starts 512 samples before a carry into its upper word.
+``tb_ctl.sv`` has eight. The receiver time starts 512 samples before a carry into its upper word.
 
 * ``time-capture``: ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the
   ``TIME_LO`` read, also across the carry into the upper word, and ``TIME_HI`` must not move between
@@ -650,6 +669,12 @@ reference model) and add their own sequence.
   refused with no beat written.
 * ``cmd-strobes``: ``CMD`` writes with each partial strobe must answer SLVERR and queue nothing,
   even into a full queue.
+* ``tload-acq``: time loads in mid-search with and without a detection, with the handoff also late,
+  on both sides of each cycle limit, and with two searches in flight. Each acquire met by a load
+  must fail with reason 7, arm nothing and still send its record.
+* ``tload-start``: the time-load report is swept across the span from a start's check to its NCO
+  request on a channel of each slot. A start overtaken by the load must fail with reason 7 and
+  send no request. The slot 0 case of a load in the request's own cycle fails (known issues).
 
 ``tb_acq.sv`` has two besides the search of ``test-acq``.
 
