@@ -180,7 +180,9 @@ The cover points of the test plan are the ``CP_`` names in the note Test plan. E
 build, and must be hit at least once. A miss listed in ``dv/known_issues.txt`` is printed with its
 reason and does not fail the target.
 
-The figures below were measured by ``make coverage`` on data from every unit test, from the top
+The figures below are of the previous release's RTL. The coverage step of the final run had not
+finished when this note was written. They were measured by ``make coverage`` on data from every
+unit test, from the top
 tests and review tests that have cover builds, and, for each other shipped build, from its own runs
 of ``top-reset``, ``top-commands``, ``top-dumps`` and ``top-track`` (``top-reset`` alone on
 ``one_engine``, whose three channels the other tests overrun). A build's figures count only the RTL
@@ -713,7 +715,8 @@ which has no effect, and eqy proves ``lao_rep_engine`` and ``lao_ctl_pick`` equa
 Results
 ~~~~~~~
 
-The last ``make mutants`` run gave 25 kills, 3 equivalence proofs and 2 waived survivors.
+The last run of the table, on the final RTL, gave 27 kills, 3 equivalence proofs and 2 waived
+survivors.
 
 .. list-table:: Outcome of every row
    :header-rows: 1
@@ -745,12 +748,12 @@ The last ``make mutants`` run gave 25 kills, 3 equivalence proofs and 2 waived s
      - killed
    * - ``nco-002``
      - datapath
-     - ``nco/lao_nco_lane.sv:209``
+     - ``nco/lao_nco_lane.sv:216``
      - ``test-nco-mut``
      - killed
    * - ``nco-003``
      - datapath
-     - ``nco/lao_nco_lane.sv:248``
+     - ``nco/lao_nco_lane.sv:259``
      - ``test-nco-mut``
      - killed
    * - ``rep-001``
@@ -850,7 +853,7 @@ The last ``make mutants`` run gave 25 kills, 3 equivalence proofs and 2 waived s
      - killed
    * - ``ctl-004``
      - control
-     - ``ctl/lao_ctl_eval.sv:283``
+     - ``ctl/lao_ctl_eval.sv:313``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-005``
@@ -873,13 +876,25 @@ The last ``make mutants`` run gave 25 kills, 3 equivalence proofs and 2 waived s
      - ``ctl/lao_ctl_regs.sv:499``
      - ``test-ctl-mut``
      - killed
+   * - ``ctl-009``
+     - control
+     - ``ctl/lao_ctl_eval.sv:634``
+     - ``test-ctl-tload-acq-mut``
+     - killed
+   * - ``ctl-010``
+     - control
+     - ``ctl/lao_ctl_eval.sv:225``
+     - ``test-ctl-tload-acq-mut``
+     - killed
 
 Runs behind the figures
 -----------------------
 
-The figures of this release come from two runs on its final RTL, on an 8-core machine with
-``JOBS=8``. ``make formal`` passed all 11 proofs in one run. ``make -k lint test elab coverage
-mutants`` took 28 minutes of wall clock in the other, with every check passing except the default
-build's coverage report, whose two cover point tests had no coverage step. After that rule was
-added, ``make coverage-default`` was run again in the same build folder and passed. ``.ci/run``
-itself was not run end to end.
+The figures of this release come from runs on its final RTL, on an 8-core machine. ``make -k formal
+lint test elab coverage mutants`` ran with ``JOBS=8`` while a full-design synthesis ran beside it.
+The mutant table was run on its own with ``dv/mutants/run.py --all`` in a clean checkout of the same
+commit, because the combined run only reaches it last. ``make formal`` passed all 11 proofs, lint and synthesis lint passed, 65 of the 66 tests passed with
+``top-review-handoff-late`` failing as listed, and the table settled all 32 rows. The coverage
+builds were still running at about 40 minutes of wall clock, so the coverage figures above were
+not remeasured. ``.ci/run`` itself was not
+run end to end.

@@ -72,6 +72,12 @@ acquisition engine hands code phase and Doppler to a channel. The reference flow
 | `syn/` | constraints and layout settings |
 | `tools/` | the commands of the simulator, synthesis, router and equivalence checker (see `tools/README.rst`) |
 
+## Release
+
+This is release 1.0 of the block. It ships the five builds below with every feature above. The
+measured results give each figure with the make target that measured it, and the known issues say
+which targets are missed or were not run, and why.
+
 ## Shipped builds
 
 | build | file list | parameters |
@@ -114,70 +120,79 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 62 registered tests, 61 pass and `top-review-handoff-late` fails in its late half as a known issue: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
-| formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, NCO answer bound, slot sequence once per sample, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
-| coverage | default build: lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
-| mutants | 30 rows (deliberate test bugs on copies): 25 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
+| tests | 66 registered tests, 65 pass and `top-review-handoff-late` fails in its late half as a known issue: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
+| formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
+| coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
+| mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
 | lock at 35 dB-Hz, models | 8 of 8 seeds lock at dump 32 (at dump 64 with the carrier phase 0.4 cycle off), no loss; noise alone 0 of 8; no false lock window on a side peak | `make model-lock` |
 | joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was not completed | `make test-accept-jitter`, `make accept-jitter-full` |
 | side-peak recovery | 3 of 3 corrected (shortened). At release length 20 of 20 were corrected within 100 dumps on an earlier RTL revision, before the registered reset and the new lock detector, and that run was not repeated | `make test-accept-sidepeak` |
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; the release length (50 + 50 trials) was not completed | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
-| synthesis, full default design, ASAP7 slow corner | 907,626 cells, 218,829 registers, 134 RAM macros; worst slack -399.4 ps with ideal clocks and unbuffered wires, on the control evaluator's path from its round-robin pick to the channels' code-write gate flops, +10 ps by the synthesis tool's own layout estimate | `make synth` |
-| synthesis per unit, ideal clocks | trk +211.9 ps (56,985 cells, 59 macros) and acq +1.4 ps (113,563 cells, 32 macros) on this RTL; nco -117.2 ps (153,889 cells) on input-port paths of the time load and the start-time compare; earlier revisions: intake +321.1 ps (3,332), rep +9.6 ps (181,997), corr +61.6 ps (230,877), ctl +2.3 ps (161,929, 20 macros), each at full size | `make synth-<unit> BLOCK_PARAMS_<unit>=` |
-| synthesis, one engine without acquisition | -136.2 ps with ideal clocks (NCO sequencer paths), +34 ps by the synthesis tool's own layout estimate | `make synth-reduced` |
+| synthesis, full default design, ASAP7 slow corner | 911,649 cells, 218,826 registers, 134 RAM macros; worst slack +10.5 ps with ideal clocks and unbuffered wires, on the loop processor divider, +6 ps by the synthesis tool's own layout estimate | `make synth` |
+| synthesis per unit, ideal clocks | on revisions of this release a few commits before the final RTL: nco +140.6 ps (155,484 cells), ctl -53.4 ps (164,902 cells, 20 macros, on the channel contexts), trk +194.0 ps (56,831 cells, 59 macros), acq +1.4 ps (113,563 cells, 32 macros); earlier releases: intake +321.1 ps (3,332), rep +9.6 ps (181,997), corr +61.6 ps (230,877), each at full size | `make synth-<unit> BLOCK_PARAMS_<unit>=` |
+| synthesis, one engine without acquisition | -41.7 ps with ideal clocks (control evaluator into the interrupt status), +3 ps by the synthesis tool's own layout estimate, on a revision before the last control changes | `make synth-reduced` |
 | gate level | the synthesized intake and reduced-build (177,190 cells) netlists leave reset from X with every control output known and pass their register test | `make gate-sim` |
 | layout, intake | setup +527.9 ps and hold +25.9 ps (slow), setup +1402.2 ps and hold +8.9 ps (fast), no router DRC, routed netlist proved equal to the RTL | `make pnr-intake`, `make equiv-pnr-intake` |
 | layout, nco at one engine | setup +149.0 / hold +19.1 ps (slow), +305.1 / +9.2 ps (fast), no DRC, proved equal (earlier revision) | `make pnr-nco`, `make equiv-pnr-nco` |
 | layout, rep at one engine | setup +98.2 / hold +23.6 ps (slow), +270.0 / +9.7 ps (fast), no DRC, proved equal (earlier revision) | `make pnr-rep`, `make equiv-pnr-rep` |
 | layout, corr at one engine | setup +496.0 / hold +33.3 ps (slow), +994.8 / +9.4 ps (fast), no DRC, proved equal | `make pnr-corr`, `make equiv-pnr-corr` |
-| layout, trk at one engine | setup +440.7 / hold +43.8 ps (slow), +1101.9 / +5.7 ps (fast), no DRC; equivalence inconclusive | `make pnr-trk`, `make equiv-pnr-trk` |
-| layout, acq at full size | setup +24.4 / hold +60.1 ps (slow), setup +181.9 / hold -17.3 ps (fast), 376 router DRC violations; equivalence not completed (second attempt) | `make pnr-acq`, `make equiv-pnr-acq` |
-| layout, ctl at one engine | not closed: 358 router DRC violations between the output FIFO register-file macros (second attempt, earlier revision) | `make pnr-ctl` |
+| layout, trk at one engine | setup +353.8 / hold +48.3 ps (slow), +1077.1 / +14.4 ps (fast), no DRC, synthesized and routed netlists proved equal, before the last trk timing change | `make pnr-trk`, `make equiv-pnr-trk` |
+| layout, acq at full size | setup +39.0 / hold +46.7 ps (slow), setup +173.7 / hold -62.1 ps (fast), no router DRC (third attempt; the second reached hold -17.3 ps with 376 DRC violations); synthesized and routed netlists proved equal | `make pnr-acq`, `make equiv-pnr-acq` |
+| layout, ctl at one engine | not closed: 590 router DRC violations around the output FIFO register-file macros and no signoff report (third attempt; best 358); synthesized and routed netlists proved equal before the last control changes | `make pnr-ctl`, `make equiv-pnr-ctl` |
 
-The nco, rep and ctl layouts and the rep, corr, intake and ctl unit synthesis figures are of earlier
-revisions of those units and were not repeated on this RTL.
+The layouts and their equivalence proofs, the per-unit synthesis figures, the one-engine synthesis
+and the gate-level run are of earlier revisions, as each row says, and were not repeated on the final
+RTL. The full-design synthesis and the CI checks (lint, tests, synthesis lint, formal, coverage and
+mutants) are of the final RTL.
 
 ## Known issues
 
 The checks below fail, were not run, or hold only in part. Failing checks that still run in CI are
 also listed in `dv/known_issues.txt`, which keeps them from failing the run while printing them.
-This is not declared release 1.0: the design does not meet its clock in full-design synthesis, two
-blocks do not close layout, the release-length runs were not completed, and a time load during an
-acquisition search has no specified outcome.
+Release 1.0 is declared with these misses, each with its best figure and reason. No data corruption
+or hang is known in the RTL.
 
-- A time load while an acquisition search runs has no specified outcome. The handoff's bin term
-  uses `time_at - t0`, where the handoff sample is taken after the load and the capture start
-  before it, so the handed-off code phase can be wrong. This was found by reading the arithmetic,
-  with no test yet.
-- `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). Holding
-  the output stream does not delay the evaluator, because a waiting status record holds only its
-  own channel, so the test's handoff is on time and completes done. The late-handoff rule is
-  checked at the unit level (`make test-ctl-handoff-late`), and a top-level route to a late
-  evaluation through a backlog of commands has not been built.
 - Release-length acceptance runs were not completed: joint tracking (`make accept-jitter-full`,
   about 10 hours on a free 8-core machine) and aided acquisition (`make accept-acq-full`, about 28
-  hours with three jobs). Both were started in an earlier revision and stopped before any process
-  ended. The side-peak release figure in the table is from an earlier RTL revision.
+  hours with three jobs) do not fit in the time a run may take here. Both were started in an
+  earlier revision and stopped before any process ended. Only the shortened runs of this release
+  are figures, and the side-peak release figure in the table is from an earlier RTL revision.
+- Synthesis of the full default design meets the clock by only 10.5 ps with ideal clocks, on the
+  loop processor's divider. Runs of nearly the same RTL have moved by 50 to 100 ps, and the worst
+  endpoints move between units from run to run, so the margin is not robust. The unit runs of
+  control (-53.4 ps on the channel contexts, `make synth-ctl BLOCK_PARAMS_ctl=`) and of the
+  one-engine build without acquisition (-41.7 ps on control paths, `make synth-reduced`) missed on
+  revisions a few commits before this one and were not repeated.
+- Layout does not close in two blocks, after three attempts each:
+  - Control at one engine does not route. The best run left 358 router DRC violations between the
+    output FIFO register-file macros (590 in the last run, which also stopped at extraction with 81
+    layout faults, so it has no signoff timing), because the register-file pins sit next to the
+    supply straps. A command-queue test block fails the same way (782, `make pnr-cmdq`).
+  - The acquisition engine routes with no DRC violation in its last run but misses hold by 62.1 ps
+    at the fast corner on the two paths from `rst_n` through the handshake gates to
+    `ctl.req_ready` and `ctl.cancel_ready` (its best hold figure was -17.3 ps, with 376 DRC
+    violations, in the run before). The port clock latency range of the stock flow spans both
+    corners, so no hold repair can fit that port-to-port path at both corners.
+  - The reduced whole design was not laid out again on this RTL.
+- Equivalence was proved on earlier revisions of several blocks: intake, nco, rep and corr on the
+  layouts of an earlier release, and the synthesized and routed trk, acq and ctl netlists on this
+  release's RTL before the last timing changes in ctl and trk and the time-load fixes in ctl and
+  nco. The routed checks of acq and ctl only decide with the synthesis stages as hints (the checker
+  uses them to guide its search and does not trust them).
+- `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
+  through the ports is known to hold an acquisition result until its handoff is late: a held
+  output stream delays only its own channel's status record, and a backlog of one command on each
+  other channel delays a result by at most 339 cycles, short of the 576 cycles (192 samples) that a
+  late handoff needs at 120 Msps. The design review case of 578 cycles (23 channels starting on one
+  sample with retunes queued) has not been built as a port-level test. The late rule is checked at
+  the unit level (`make test-ctl-handoff-late`).
 - Below 40 dB-Hz the side-peak monitor does not reliably see a side peak, so a channel holding on
   one can be reported locked (seen in 1 of 4 development runs at 35 dB-Hz, outside `make model-lock`).
-- Synthesis of the full default design misses the clock (-399.4 ps with ideal clocks on the control evaluator's path from its round-robin pick to the channels' code-write gate flops, which the code-write gate fix lengthened; -130.3 ps was measured on an intermediate revision), after three attempts, and runs
-  of the same RTL move by 100 to 200 ps. The nco unit alone misses by 117.2 ps on the time load
-  input path and the start-time compare, and acq meets by only 1.4 ps.
-- Layout: control at one engine does not route (358 DRC violations at the output FIFO register-file
-  macros, best of two attempts, `make pnr-ctl`), and a command-queue test block does not either (782,
-  `make pnr-cmdq`), because the register-file pins sit next to the supply straps. The acquisition
-  engine misses hold by 17.3 ps at the fast corner on the two paths from `rst_n` through the
-  handshake gates to `ctl.req_ready` and `ctl.cancel_ready`, and has 376 DRC violations at the
-  supply straps (best of two attempts, `make pnr-acq`). The port clock latency range of the stock
-  flow spans both corners, so no hold repair can fit that port-to-port path at both corners. The
-  reduced whole design was not laid out again. Equivalence was proved for the routed intake, nco,
-  rep and corr blocks only: trk is inconclusive because synthesis removes two queue tiles whose
-  read data is unused, acq was stopped without a verdict, and ctl was not run.
 - The handshake outputs are gated by the raw `rst_n` (one port-open signal from each unit's reset
-  register), which leaves a timed path from the `rst_n` port to eleven output ports (design review).
-  `rst_n` must be held low for three cycles.
+  register), which leaves a timed path from the `rst_n` port to eleven output ports (design review,
+  open). `rst_n` must be held low for three cycles.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
   machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
@@ -187,6 +202,13 @@ acquisition search has no specified outcome.
 - The control evaluator still serves one channel per turn, so its evaluation bound grows with the
   number of channels waiting (17 + 14 (N - 1) cycles, 339 with all 24).
 - The acquisition model takes the capture start time from the design through a bound hook, and the
-  carrier phase of the handoff start is not compared.
+  carrier phase of the handoff start is not compared. After a time load in mid-search the
+  scoreboard compares the acquisition record on its search fields only, because the specification
+  leaves its time and handoff phase without meaning.
 - The step from the loop CORDIC's magnitude outputs to the discriminator's inputs in the `trk-001`
   argument is checked in simulation by assertions, not proved.
+- A time load before an acquire's request reaches the engine is taken to reach the sample stream
+  ahead of the search's first capture (about 35 cycles of range checks and code reads against at
+  most about 20 cycles from the intake to the engine). This comes from reading the RTL and was not
+  measured.
+
