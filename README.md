@@ -193,6 +193,10 @@ or hang is known in the RTL.
 - The handshake outputs are gated by the raw `rst_n` (one port-open signal from each unit's reset
   register), which leaves a timed path from the `rst_n` port to eleven output ports (design review,
   open). `rst_n` must be held low for three cycles.
+- The coverage build of the control unit testbench now compiles one generated C++ file of about
+  12 MB, which took over 40 minutes on the loaded machine of the final run and was stopped there,
+  so the coverage step of this release was not completed before the stop. It sets the wall clock
+  of CI, which previously passed in 28 minutes.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
   machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
