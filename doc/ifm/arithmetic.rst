@@ -74,7 +74,7 @@ Step for one sample::
 
     # 3 power and pulse
     m     = (x.re^2 + x.im^2) >> 12                   # unsigned, input LSB^2
-    pulse = m > ((pw >> 8) << P)
+    pulse = (pw >> 8) != 0 and m > ((pw >> 8) << P)
 
     # 4 engagement, on the zero used in step 2
     zz = min((z.re^2 + z.im^2) >> 20, 65535)          # unsigned 16 bits
@@ -128,8 +128,14 @@ Note that the saturation count of a stage counts samples, not parts: a sample co
 many of its four values clamped. A disabled stage passes x, reports down_engaged = 0 and down_reset =
 1 on every sample, and counts nothing.
 
-The engaged and disengaged interrupt bits are set by every sample on which engaged goes from 0 to 1
-or from 1 to 0, the latter including a reset of an engaged stage.
+A power estimate below one input LSB squared declares no pulse, so the estimate can rise from its
+reset value of zero.
+
+A sample raises the disengage event when old_engaged is 1 and either the stage was reset or engaged
+is 0 after step 4. It raises the engage event when engaged is 1 after step 4 and either old_engaged
+is 0 or the stage was reset. Both can be raised by one sample (a reset engaged stage that engages
+again at once with ``ENG_COUNT`` = 1). The engaged and disengaged interrupt bits follow these
+events.
 
 Pulse blanker
 -------------
