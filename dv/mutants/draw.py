@@ -119,14 +119,18 @@ def read_table():
 
 
 def main():
+    global TABLE
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--unit", required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--target", required=True, help="make target that should kill the mutants")
     parser.add_argument("--min-control", type=int, default=1)
     parser.add_argument("--control", type=int, help="exact number of control rows")
+    parser.add_argument("--table", type=Path, default=TABLE,
+                        help="mutant table, one per block (the tracking block's by default)")
     parser.add_argument("files", nargs="+", help="RTL files, relative to the repository")
     args = parser.parse_args()
+    TABLE = args.table.resolve()
 
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}

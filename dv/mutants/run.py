@@ -92,12 +92,18 @@ def accepted(row, outcome):
 
 
 def main():
+    global TABLE, WORK
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--all", action="store_true", help="run every row")
     parser.add_argument("--jobs", type=int, default=MAX_JOBS,
                         help=f"mutants run at once, at most {MAX_JOBS}")
+    parser.add_argument("--table", type=Path, default=TABLE,
+                        help="mutant table, one per block (the tracking block's by default)")
     parser.add_argument("ids", nargs="*", help="mutant ids to run")
     args = parser.parse_args()
+    TABLE = args.table.resolve()
+    if TABLE != (HERE / "mutants.tsv").resolve():
+        WORK = ROOT / "build" / ("mutants-" + TABLE.parent.parent.name)
 
     rows = read_table()
     if not args.all:
