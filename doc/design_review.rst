@@ -185,9 +185,12 @@ documents only. Each row still open in this release is also a known issue in the
        leaves a path from the ``rst_n`` port to eleven output ports. That path must fit the input and
        output budgets at both corners, and the acquisition engine's layout misses hold on it.
      - medium
-     - Open. Either the gate stays and the SDC names these paths with a reason, or the outputs are
-       cleared by a flop and a transfer completing at E0 is specified as abandoned.
-     - ``make pnr-acq`` (hold figures in the README)
+     - Fixed. The outputs are cleared from the first register stage of each unit's reset and fall in
+       the cycle after E0. A transfer completing at E0 is taken by logic not yet in reset, and a
+       transaction it starts is abandoned (interface specification, Reset). ``rst_n`` is timed as a
+       data input and the SDC has no exception.
+     - ``test-top-reset`` (a transfer at E0 on every channel of every port, with its outcome),
+       ``make pnr-acq``
    * - A code write whose address is accepted a few cycles after the evaluation of a start command
        on the same idle channel has begun is neither made to wait for nor refused, so the channel can
        start on a half-loaded code.

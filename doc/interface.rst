@@ -110,7 +110,7 @@ entry) or high (on exit).
      - exit from reset (``rst_n`` sampled high at E0)
    * - every ready output, ``s_axil_bvalid``, ``s_axil_rvalid``, ``s_axi_bvalid``,
        ``s_axi_rvalid``, ``m_axis_tvalid``
-     - low while ``rst_n`` is low, so no transfer completes at E0 or later
+     - as before reset at E0, low from the cycle after E0, so no transfer completes at E1 or later
      - low until E2; the first transfer on a slave port can complete at E3
    * - ``irq``
      - low from the cycle after E2
@@ -119,12 +119,26 @@ entry) or high (on exit).
      - ignored from E2 on
      - the first sample and strobe are taken at E2
 
-Between E0 and E2 of an entry the logic still runs, but no transfer can complete on a port because
-its ready and valid outputs are already low. Reset in the middle of a transfer abandons it: a master
-must restart every transaction that had not completed. Code memory contents are not reset, so codes
-must be loaded after power-up. Every register returns to its reset value, every channel becomes IDLE
-with generation 0 and every queue and FIFO empties, which discards every record not yet sent on the
-stream.
+The ready and valid outputs are cleared by the first register stage of each unit's reset, so no
+path runs from ``rst_n`` to an output port and ``rst_n`` is timed as an ordinary input.
+
+A transfer can still complete at E0 of an entry. It is taken by logic that is not yet in reset, and
+its outcome is the same as that of a transfer completing in the cycle before:
+
+- A write response (``s_axil_bvalid``, ``s_axi_bvalid``) or read data beat completing at E0 has
+  been delivered. A code write whose response completes at E0 is in the code memory after the
+  reset.
+- A record word taken on ``m_axis`` at E0 has been delivered. The rest of its record is discarded.
+- An address or write data transfer completing at E0 starts a transaction whose response never
+  comes, because the reset abandons it. A register it writes returns to its reset value, and the
+  code words of an abandoned code write each hold either their old or their new value.
+
+Between E0 and E2 of an entry the logic still runs, but no transfer completes on a port after E0
+because its ready and valid outputs are low. Reset in the middle of a transfer abandons it: a master
+must restart every transaction that had not completed, including one whose request was taken at E0.
+Code memory contents are not reset, so codes must be loaded after power-up. Every register returns
+to its reset value, every channel becomes IDLE with generation 0 and every queue and FIFO empties,
+which discards every record not yet sent on the stream.
 
 Sample port
 -----------

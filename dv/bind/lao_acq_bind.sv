@@ -4,6 +4,7 @@ bind lao_acq lao_acq_chk #(
 ) u_acq_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .rst_n_unit       (rst_n_q),
     .req_valid        (ctl.req_valid),
     .req_ready        (ctl.req_ready),
     .req              (ctl.req),

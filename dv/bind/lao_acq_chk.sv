@@ -7,6 +7,7 @@ module lao_acq_chk
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  rst_n_unit,  // registered copy inside the unit
     input logic                  req_valid,
     input logic                  req_ready,
     input acq_req_t              req,
@@ -51,7 +52,7 @@ module lao_acq_chk
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 5'd4);
 
   a_readies_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !req_ready && !cancel_ready);
+  assert property (@(posedge clk) !rst_n_unit |-> !req_ready && !cancel_ready);
 
   a_capture_only_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> busy);

@@ -4,6 +4,7 @@ bind lao_ctl lao_ctl_chk #(
 ) u_ctl_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .rst_n_unit    (rst_n_q),
     .awvalid       (axil.awvalid),
     .awready       (axil.awready),
     .wready        (axil.wready),

@@ -6,6 +6,7 @@ module lao_ctl_chk
 ) (
     input logic clk,
     input logic rst_n,
+    input logic rst_n_unit,  // registered copy inside the unit
 
     // AXI4-LITE
     input logic        awvalid,
@@ -75,7 +76,7 @@ module lao_ctl_chk
 
   // RESET
   a_handshakes_low_in_reset:
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !tvalid)
+  assert property (@(posedge clk) !rst_n_unit |-> !awready && !wready && !arready && !tvalid)
   else $error("ready or tvalid high during reset");
 
   // AXI4-LITE HANDSHAKES

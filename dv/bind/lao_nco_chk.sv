@@ -264,7 +264,7 @@ module lao_nco_chk
   a_ready_idle :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !seq_valid |=> ready || seq_valid);
   a_req_ready_in_reset :
-  assert property (@(posedge clk) !rst_n_port |-> !req_ready);
+  assert property (@(posedge clk) !rst_n_unit |-> !req_ready);
 
   // REQUESTS
   // Answers come in request order, so the arrival times of the open requests form a queue.

@@ -127,9 +127,9 @@ module lao_rep_chk
   assert property (hold(rvalid, rready, {rid, rdata, rresp, rlast}));
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n_port |-> !awready && !wready && !arready && !acq_req_ready);
+  assert property (@(posedge clk) !rst_n_unit |-> !awready && !wready && !arready && !acq_req_ready);
   a_valid_in_reset :
-  assert property (@(posedge clk) !rst_n_port |-> !bvalid && !rvalid);
+  assert property (@(posedge clk) !rst_n_unit |-> !bvalid && !rvalid);
 
   // SLOT INDEX
   // The engines select one of their three channels by the slot number of the bus.

@@ -29,27 +29,22 @@ Bench::~Bench() {
 
 // CLOCK AND RESET
 
-void Bench::set_reset(bool asserted) {
-  if (asserted && !reset_next_) {
-    records.on_reset();
-    axil.abort();
-    axi.abort();
-    sink.abort();
-    samples.abort();
-  }
-  reset_next_ = asserted;
-}
+void Bench::set_reset(bool asserted) { reset_next_ = asserted; }
 
+// The ports close one edge after the reset is first sampled, so the agents keep driving and sampling
+// through E0 of an entry, and what they have not finished there is abandoned after it.
 void Bench::step() {
   const bool was_reset = reset_asserted_;
   reset_asserted_ = reset_next_;
+  const bool entry = !was_reset && reset_asserted_;
   if (was_reset && !reset_asserted_) reset_release_cycle = cycle;
-  if (!was_reset && reset_asserted_) reset_entry_cycle = cycle;
+  if (entry) reset_entry_cycle = cycle;
+  ports_closed_ = reset_asserted_ && !entry;
   dut->rst_n = !reset_asserted_;
 
-  axil.drive(dut, reset_asserted_);
-  axi.drive(dut, reset_asserted_);
-  sink.drive(dut, reset_asserted_);
+  axil.drive(dut, ports_closed_);
+  axi.drive(dut, ports_closed_);
+  sink.drive(dut, ports_closed_);
   samples.drive(dut, reset_asserted_);
 
   context_->timeInc(1);
@@ -72,6 +67,14 @@ void Bench::step() {
   dut->clk = 1;
   dut->eval();
   ++cycle;
+
+  if (entry) {
+    records.on_reset();
+    axil.abort();
+    axi.abort();
+    sink.abort();
+    samples.abort();
+  }
 
   // watchdog
   const bool pending = axil.busy() || axi.busy() || sink.mid_packet();
@@ -132,7 +135,8 @@ bool Bench::handshake_outputs_low() const {
 // Runs before the rising edge, so `cycle` is the number of the edge that samples the outputs.
 void Bench::check_reset_edges() {
   const bool exit_window = !reset_asserted_ && cycle <= reset_release_cycle + 2;
-  if (reset_asserted_ || exit_window) {
+  // The first edge after power-up sees the outputs of unknown reset stages.
+  if ((ports_closed_ && cycle > 0) || exit_window) {
     const bool low = handshake_outputs_low();
     const char* side = reset_asserted_ ? "entry" : "exit";
     const uint64_t edge = cycle - (reset_asserted_ ? reset_entry_cycle : reset_release_cycle);

@@ -57,6 +57,7 @@ class Bench {
   void reset(unsigned cycles = 4);
   void set_reset(bool asserted);  // held from the next cycle on
   bool in_reset() const { return reset_asserted_; }
+  bool ports_closed() const { return ports_closed_; }  // from E1 of an entry to E0 of the exit
   bool inputs_ignored() const;  // samples and strobes in this cycle are not taken
   bool wait_for(const std::function<bool()>& done, uint64_t limit, const char* what);
   uint64_t reset_entry_cycle = 0;    // E0 of the last entry, first cycle with rst_n low
@@ -91,7 +92,7 @@ class Bench {
 
   // reset-time checks of the outputs run every cycle
   bool check_reset_outputs = true;
-  // Edge-exact reset checks: handshake outputs low from E0 of an entry and until E2 of an exit,
+  // Edge-exact reset checks: handshake outputs low from E1 of an entry and until E2 of an exit,
   // irq low from E3 of an entry to E2 of the exit. Cleared, the older check of every output from
   // the second reset cycle on runs instead.
   bool check_reset_timing = true;
@@ -105,6 +106,7 @@ class Bench {
   VerilatedContext* context_;
   bool reset_asserted_ = true;
   bool reset_next_ = true;
+  bool ports_closed_ = true;
   bool muted_ = false;
   unsigned errors_ = 0;
   uint64_t last_activity_ = 0;

@@ -79,7 +79,7 @@ void AxilMaster::drive(Vlao_top* dut, bool in_reset) {
 }
 
 void AxilMaster::sample(Vlao_top* dut) {
-  if (bench_.in_reset()) return;
+  if (bench_.ports_closed()) return;
   const uint64_t now = bench_.cycle;
 
   // responses must hold while stalled
@@ -277,7 +277,7 @@ void AxiMaster::drive(Vlao_top* dut, bool in_reset) {
 }
 
 void AxiMaster::sample(Vlao_top* dut) {
-  if (bench_.in_reset()) return;
+  if (bench_.ports_closed()) return;
   const uint64_t now = bench_.cycle;
 
   if (b_stall_) {
@@ -384,7 +384,7 @@ void StreamSink::drive(Vlao_top* dut, bool in_reset) {
 }
 
 void StreamSink::sample(Vlao_top* dut) {
-  if (bench_.in_reset()) return;
+  if (bench_.ports_closed()) return;
   if (stall_) {
     bench_.check(dut->m_axis_tvalid && dut->m_axis_tdata == last_tdata_ &&
                      dut->m_axis_tlast == last_tlast_,

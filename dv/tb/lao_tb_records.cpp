@@ -222,7 +222,7 @@ uint64_t RecordChecker::allowed_cycles(unsigned chan, const PendingCommand& comm
 }
 
 void RecordChecker::on_reset() {
-  // The last edge at which a record could leave is the one before E0 of the entry.
+  // Runs after E0 of the entry, the last edge at which a record can leave.
   const uint64_t last_edge = bench_.cycle - 1;
   prune();
   for (unsigned chan = 0; chan < commands_.size(); ++chan) {

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <functional>
 #include <memory>
 #include <set>
 #include <vector>
@@ -373,12 +374,216 @@ void records_at_reset(Bench& bench) {
   const unsigned muted = bench.muted_errors;
   bench.mute_errors(true);
   bench.set_reset(true);
+  bench.step();
   bench.mute_errors(false);
-  bench.run(3);
+  bench.run(2);
   bench.set_reset(false);
   bench.check(bench.records.overdue_at_reset == overdue + 1 && bench.muted_errors == muted + 1,
               "a completion due before the reset and never sent passed unnoticed");
   bench.run(8);
+}
+
+// TRANSFERS AT E0 OF AN ENTRY
+// Each handshake gets a reset of its own, entered so that the handshake completes at E0. The ports
+// close from E1. A transfer that completed there is kept, and one whose response was still to come
+// is abandoned.
+uint64_t enter_reset(Bench& bench) {
+  bench.set_reset(true);
+  bench.step();
+  return bench.reset_entry_cycle;
+}
+
+void leave_reset(Bench& bench) {
+  bench.run(3);
+  bench.set_reset(false);
+  bench.run(8);
+}
+
+// Waits until the outputs after an edge let the next edge complete the handshake.
+void wait_handshake(Bench& bench, const std::function<bool()>& ready, const char* what) {
+  if (!bench.wait_for(ready, 3000, what)) bench.fatal("no handshake to place at E0");
+}
+
+void check_ports_quiet(Bench& bench, const char* when) {
+  for (unsigned n = 0; n < 40; ++n) {
+    bench.step();
+    bench.check(!bench.dut->s_axil_bvalid && !bench.dut->s_axil_rvalid && !bench.dut->s_axi_bvalid &&
+                    !bench.dut->s_axi_rvalid && !bench.dut->m_axis_tvalid,
+                "a response or record after %s", when);
+  }
+}
+
+uint64_t read_code(Bench& bench, uint32_t addr) {
+  auto fetch = bench.axi.post_read(addr, 1, 3);
+  bench.wait_burst(fetch);
+  bench.check(!fetch->aborted && fetch->rresp.size() == 1 && fetch->rresp[0] == 0,
+              "code read of 0x%05x not answered OKAY", addr);
+  return fetch->rdata.empty() ? 0 : fetch->rdata[0];
+}
+
+void write_code(Bench& bench, uint32_t addr, uint64_t word) {
+  auto burst = bench.axi.post_write(addr, {word}, {}, 4);
+  bench.wait_burst(burst);
+  bench.check(!burst->aborted && burst->bresp == 0, "code write of 0x%05x not answered OKAY", addr);
+}
+
+void register_transfers_at_entry(Bench& bench) {
+  Vlao_top* dut = bench.dut;
+
+  // AW and W taken at E0, so the B response is abandoned and the register is reset
+  const uint32_t value = static_cast<uint32_t>(bench.rng()) | 1;
+  wait_handshake(bench, [&] { return dut->s_axil_awready && dut->s_axil_wready; }, "AXI4-Lite AW and W ready");
+  auto write = bench.axil.post_write(LAO_TIME_LOAD_LO, value);
+  uint64_t e0 = enter_reset(bench);
+  bench.check(write->aw_done && write->w_done && write->aw_cycle == e0 && write->w_cycle == e0,
+              "AXI4-Lite AW and W not both taken at E0 (%d%d)", write->aw_done, write->w_done);
+  bench.check(write->aborted, "AXI4-Lite write taken at E0 was answered");
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4-Lite write taken at E0");
+  bench.check(bench.read(LAO_TIME_LOAD_LO) == 0, "TIME_LOAD_LO kept a write taken at E0 over the reset");
+
+  // AR taken at E0, so the read data is abandoned
+  wait_handshake(bench, [&] { return dut->s_axil_arready; }, "AXI4-Lite AR ready");
+  auto read = bench.axil.post_read(LAO_ID);
+  e0 = enter_reset(bench);
+  bench.check(read->aw_done && read->aw_cycle == e0, "AXI4-Lite AR not taken at E0");
+  bench.check(read->aborted, "AXI4-Lite read taken at E0 was answered");
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4-Lite read taken at E0");
+
+  // B completes at E0
+  write = bench.axil.post_write(LAO_TIME_LOAD_LO, value);
+  wait_handshake(bench, [&] { return write->w_done && write->aw_done && dut->s_axil_bvalid; },
+                 "AXI4-Lite B");
+  e0 = enter_reset(bench);
+  bench.check(write->done && !write->aborted && write->done_cycle == e0 && write->resp == 0,
+              "AXI4-Lite B not taken OKAY at E0 (done %d, aborted %d, resp %u)", write->done,
+              write->aborted, write->resp);
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4-Lite B taken at E0");
+
+  // R completes at E0 with the register's value
+  read = bench.axil.post_read(LAO_ID);
+  wait_handshake(bench, [&] { return read->aw_done && dut->s_axil_rvalid; }, "AXI4-Lite R");
+  e0 = enter_reset(bench);
+  bench.check(read->done && !read->aborted && read->done_cycle == e0 && read->resp == 0 &&
+                  read->rdata == LAO_ID_VALUE,
+              "AXI4-Lite R at E0: done %d, aborted %d, resp %u, ID 0x%08x", read->done,
+              read->aborted, read->resp, read->rdata);
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4-Lite R taken at E0");
+}
+
+// Code memory is not reset. A code write whose B completed at E0 must be in the memory after the
+// reset, and one that was abandoned leaves each word either old or new.
+void code_transfers_at_entry(Bench& bench) {
+  Vlao_top* dut = bench.dut;
+  const unsigned chan = static_cast<unsigned>(bench.rng() % bench.build.channels());
+  const uint32_t addr = LAO_CODE_ADDR(chan, 1, 5);
+  uint64_t old_word = bench.rng();
+  uint64_t new_word = ~old_word;
+  write_code(bench, addr, old_word);
+
+  // AW taken at E0
+  wait_handshake(bench, [&] { return dut->s_axi_awready; }, "AXI4 AW ready");
+  auto burst = bench.axi.post_write(addr, {new_word}, {}, 5);
+  uint64_t e0 = enter_reset(bench);
+  bench.check(burst->aw_done && burst->aw_cycle == e0, "AXI4 AW not taken at E0");
+  bench.check(burst->aborted, "AXI4 write with AW at E0 was answered");
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4 AW taken at E0");
+  uint64_t word = read_code(bench, addr);
+  bench.check(word == old_word || word == new_word, "code word 0x%016llx after an AW at E0",
+              static_cast<unsigned long long>(word));
+  bench.note("code write with AW at E0 %s", word == new_word ? "written" : "dropped");
+
+  // W beat taken at E0, the second of two
+  old_word = word;
+  new_word = bench.rng();
+  const std::vector<uint64_t> pair = {bench.rng(), new_word};
+  const uint64_t first_old = read_code(bench, addr - 8);
+  burst = bench.axi.post_write(addr - 8, pair, {}, 6);
+  wait_handshake(bench, [&] { return burst->aw_done && burst->beats_sent == 1 && dut->s_axi_wready; },
+                 "AXI4 second W beat");
+  e0 = enter_reset(bench);
+  bench.check(burst->beats_sent == 2, "AXI4 last W beat not taken at E0");
+  bench.check(burst->aborted, "AXI4 write with its last beat at E0 was answered");
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4 W taken at E0");
+  const uint64_t first = read_code(bench, addr - 8);
+  word = read_code(bench, addr);
+  bench.check((first == first_old || first == pair[0]) && (word == old_word || word == new_word),
+              "code words 0x%016llx 0x%016llx after a W at E0", static_cast<unsigned long long>(first),
+              static_cast<unsigned long long>(word));
+  bench.note("code write with its last W at E0: first word %s, second %s",
+             first == pair[0] ? "written" : "dropped", word == new_word ? "written" : "dropped");
+
+  // B completes at E0, so the write is in the memory
+  new_word = bench.rng();
+  burst = bench.axi.post_write(addr, {new_word}, {}, 7);
+  wait_handshake(bench, [&] { return burst->beats_sent == 1 && dut->s_axi_bvalid; }, "AXI4 B");
+  e0 = enter_reset(bench);
+  bench.check(burst->done && !burst->aborted && burst->done_cycle == e0 && burst->bresp == 0,
+              "AXI4 B not taken OKAY at E0 (done %d, aborted %d, resp %u)", burst->done,
+              burst->aborted, burst->bresp);
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4 B taken at E0");
+  word = read_code(bench, addr);
+  bench.check(word == new_word, "code write answered at E0 reads back 0x%016llx, wrote 0x%016llx",
+              static_cast<unsigned long long>(word), static_cast<unsigned long long>(new_word));
+
+  // AR taken at E0
+  wait_handshake(bench, [&] { return dut->s_axi_arready; }, "AXI4 AR ready");
+  auto fetch = bench.axi.post_read(addr, 1, 8);
+  e0 = enter_reset(bench);
+  bench.check(fetch->aw_done && fetch->aw_cycle == e0, "AXI4 AR not taken at E0");
+  bench.check(fetch->aborted, "AXI4 read with AR at E0 was answered");
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4 AR taken at E0");
+
+  // R completes at E0 with the word
+  fetch = bench.axi.post_read(addr, 1, 9);
+  wait_handshake(bench, [&] { return fetch->aw_done && dut->s_axi_rvalid; }, "AXI4 R");
+  e0 = enter_reset(bench);
+  bench.check(fetch->done && !fetch->aborted && fetch->done_cycle == e0 && fetch->rdata.size() == 1 &&
+                  fetch->rdata[0] == new_word,
+              "AXI4 R at E0: done %d, aborted %d, %zu words", fetch->done, fetch->aborted,
+              fetch->rdata.size());
+  leave_reset(bench);
+  check_ports_quiet(bench, "an AXI4 R taken at E0");
+}
+
+// A record word taken at E0 is delivered. The rest of its record is discarded by the reset.
+void stream_transfer_at_entry(Bench& bench) {
+  bench.sink.ready_probability = 0.0;
+  bench.post_command(0, 0, 0xB0, Expect::rejected(LAO_RSN_RESERVED));
+  wait_handshake(bench, [&] { return bench.dut->m_axis_tvalid != 0; }, "a record word");
+  const uint64_t words = bench.sink.words_accepted;
+  const uint64_t records = bench.records.record_count;
+  const unsigned cut = bench.records.packets_cut_at_reset;
+  const bool last = bench.dut->m_axis_tlast;
+  bench.sink.ready_probability = 1.0;
+  enter_reset(bench);
+  bench.check(bench.sink.words_accepted == words + 1, "record word not taken at E0");
+  bench.check(last ? bench.records.record_count == records + 1
+                   : bench.records.packets_cut_at_reset == cut + 1,
+              "record %s at E0 not %s", last ? "end" : "word", last ? "delivered" : "cut");
+  leave_reset(bench);
+  check_ports_quiet(bench, "a record word taken at E0");
+  bench.check(bench.sink.words_accepted == words + 1, "record words sent after the reset");
+}
+
+void transfers_at_entry(Bench& bench) {
+  bench.axil.max_gap = 0;
+  bench.axi.max_gap = 0;
+  bench.axil.ready_probability = 1.0;
+  bench.axi.ready_probability = 1.0;
+  bench.sink.ready_probability = 1.0;
+  register_transfers_at_entry(bench);
+  code_transfers_at_entry(bench);
+  stream_transfer_at_entry(bench);
+  bench.axil.max_gap = 3;
+  bench.axi.max_gap = 3;
 }
 
 }  // namespace
@@ -399,6 +604,7 @@ LAO_TEST(top_reset, "top-reset") {
     for (const auto& pattern : kPatterns) reset_with_first_access(bench, length, pattern);
   }
   records_at_reset(bench);
+  transfers_at_entry(bench);
 
   bench.reset(3);
   tests::drain_commands(bench, 0xEE);

@@ -5,7 +5,7 @@ module lao_reset #(
   input  logic clk,
   input  logic rst_n_in,
   output logic rst_n,
-  output logic port_open  // handshake gate, low from the edge that first samples rst_n_in low
+  output logic port_open  // handshake gate, from the stages only
 );
 
   // The stages are not reset themselves. After power-up they hold any value until rst_n_in has
@@ -18,8 +18,9 @@ module lao_reset #(
 
   assign rst_n = stage_q[STAGES-1];
 
-  // The raw input term closes the ports in the cycle in which reset is first sampled, before the
-  // registered copy falls.
-  assign port_open = rst_n_in && stage_q[STAGES-1];
+  // The ports close one cycle after the edge that first samples rst_n_in low, from the first stage,
+  // so that no path runs from the reset port to an output port. A transfer completing at that edge
+  // is taken by logic that is not yet in reset.
+  assign port_open = &stage_q;
 
 endmodule
