@@ -33,11 +33,6 @@ export HOLD_SLACK_MARGIN ?= 25
 endif
 export HOLD_SLACK_MARGIN ?= 10
 
-# RESET TIMING
-# The SDC leaves rst_n untimed until the reset net has been buffered. This hook times it again from
-# clock tree synthesis on, so repair and every later report see the reset paths.
-export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_timed.tcl
-
 # HOLD REPAIR AFTER CLOCK TREE SYNTHESIS
 export POST_CTS_TCL = $(PNR_SYN_DIR)/hold_repair.tcl
 

@@ -21,8 +21,6 @@ set_output_delay -clock clk_io -min 50.0 [all_outputs]
 
 set_load 2.0 [all_outputs]
 
-# RESET
-# rst_n drives every register through one net that gets its buffers only in placement, so before
-# then its delay is meaningless and would hide the data paths. It is left untimed here, and the
-# layout flow times it again from clock tree synthesis on (reset_timed.tcl).
-set_false_path -from [get_ports rst_n]
+# EXCEPTIONS
+# None. rst_n drives only the first register of each unit's reset stages and is timed against the
+# port budgets like any other data input.
