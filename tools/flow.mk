@@ -42,16 +42,10 @@ syn_figures = (estimate=$$(sed -n -e 's/.*FLOW-040.* met with \([0-9.]*\) ps.*/\
 # of the clock tree at the registers. The stock flow scripts do not call it, so it runs as the hook
 # after floorplan.
 LAYPNR_EXE ?= $(shell command -v $(LAYPNR))
-PNR_CORES  ?= 4
+PNR_CORES  ?= 3
 PNR_FLAGS  ?= POST_FLOORPLAN_TCL=$(TOOLS_DIR)/align_clocks.tcl
 
-# Block settings that use laypnr's own options. The acquisition block has rst_n paths through the
-# handshake gates straight to its ready outputs, and the virtual clock of the ports takes its early
-# latency from the fast corner's tree and its late latency from the slow corner's, so their spread
-# counts against those paths at hold and at setup alike. A skew limit on the tree narrows it (from
-# about 250 ps to about 230 ps in a trial after placement).
-PNR_FLAGS_acq ?= CTS_ARGS='-max_skew 30'
-
+# Block settings that use laypnr's own options, as PNR_FLAGS_<block>. No block has any at present.
 # pnr_block_flags(BLOCK)
 pnr_block_flags = $(PNR_FLAGS_$(1))
 
@@ -101,9 +95,11 @@ eq_job = ([ -f $(basename $(3)).found ] || { echo "$(basename $(3)).found is mis
   } > $(1)/job.yaml)
 
 # eq_run(RUN_DIR)
-eq_run = (cd $$(realpath $(1)) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
+# RUN_DIR/result.txt holds "proved" or "not_proved EXIT" for the figures table.
+eq_run = (cd $$(realpath $(1)) && rm -f result.txt && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
   status=$$?; tail -5 eqcheck.log; \
-  if [ $$status -ne 0 ]; then echo "equivalence not proved in $(1) (exit $$status)" >&2; exit 1; fi)
+  if [ $$status -ne 0 ]; then echo "not_proved $$status" > result.txt; \
+    echo "equivalence not proved in $(1) (exit $$status)" >&2; exit 1; fi; echo proved > result.txt)
 
 # GATE-LEVEL SIMULATION
 # sim_gates(BUILD_DIR,ARGS,TOP,SEED) runs a testbench over a gate netlist from unknown values, with
