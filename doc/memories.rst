@@ -20,7 +20,7 @@ width and in depth, and the same grid is simulated, synthesized and laid out.
    * - ``lao_ram_1r1w``
      - ``re``, ``raddr``, ``rdata``, ``we``, ``waddr``, ``wdata``
      - as above on ``re``; a read of the word written in the same cycle returns the old contents
-     - ``fakeregfile_*``, one read and one write port
+     - ``fakeregfile_64x64`` and ``fakeregfile_32x46``, one read and one write port
 
 Neither wrapper is reset. A word that was never written reads as whatever the macro or the flops
 held at power-up.
@@ -52,16 +52,16 @@ bits.
      - 1 x 18
    * - command queues (``lao_ctl_cmdq``)
      - 96 x 361, 1R1W
-     - ``fakeregfile_128x64``
-     - 1 x 6
+     - ``fakeregfile_64x64``
+     - 2 x 6
    * - loop settings (``lao_ctl_loop``)
      - 48 x 341, 1R1W
      - ``fakeregfile_64x64``
      - 1 x 6
    * - record FIFO (``lao_ctl_ofifo``)
      - 512 x 65, 1R1W
-     - ``fakeregfile_128x64``
-     - 4 x 2
+     - ``fakeregfile_64x64``
+     - 8 x 2
    * - code store of the replay (``lao_acq_replay``)
      - 256 x 64, single port
      - ``fakeram_256x64``
@@ -113,16 +113,15 @@ and its name in ``dv/macros/macros.f`` and ``syn/ram_macros.mk``.
 Layout
 ------
 
-The register files have every signal pin on one vertical edge, on M4 at the track pitch, beside
-their own M4 supply rectangles. In a layout of the command queue block (``make pnr-cmdq``) the six
-macros are placed, but the router leaves violations at the pin edges of some of them, with the
-2 um halo at 40 % utilization and with a 6 um halo at 25 %. The pin edges need more room and an
-alignment to the supply straps, which the layout settings do not give yet.
+The register files have every signal pin on one vertical edge, on M4 at every second track, with
+their own M4 supply rectangles in the same rows. In ``fakeregfile_32x46`` and ``fakeregfile_64x64``
+the rectangles end 72 nm from the pins, and both route cleanly (the loop unit with 59 of the first,
+the command queue block with 12 of the second). In ``fakeregfile_128x64`` they end 24 nm from the
+pins, so every wire that lands on a pin breaks the M4 spacing and end-of-line rules against the
+supply. The command queue block built from six of them left 572 router violations, 533 of them on
+M4 at the pin edges, and 1,286 with a 10 um placement halo, so the cause is the macro and not its
+surroundings. The wrappers therefore never choose ``fakeregfile_128x64``, and it is not in the
+macro lists.
 
-Verification
-------------
-
-The ``ram`` unit test (``make test-ram``) runs both wrappers at every shape above and at odd shapes
-that tile in depth, in width or both, over every macro kind, from a random start state. Read and
-write rates change every 500 cycles, reads of the word being written are frequent, and ``rdata`` is
-compared with a plain array in every cycle.
+The single-port ``fakeram7_*`` and ``fakeram_*`` macros route in the acquisition, replica and
+correlator layouts.

@@ -9,6 +9,5 @@ fakeram_256x128.sv
 fakeram_256x64.sv
 fakeram_32x46.sv
 fakeram_512x8.sv
-fakeregfile_128x64.sv
 fakeregfile_32x46.sv
 fakeregfile_64x64.sv

@@ -45,20 +45,7 @@ module lao_ram_1r1w_tiles #(
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       case (MACRO)
-        0: begin : g_128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .ren_in   (row_re[r]),
-              .raddr_in (tile_raddr),
-              .rdata_out(grid_rdata[r][c*TILE_WIDTH+:TILE_WIDTH]),
-              .wclk     (clk),
-              .wen_in   (row_we[r]),
-              .waddr_in (tile_waddr),
-              .wdata_in (grid_wdata[c*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ('1)
-          );
-        end
-        1: begin : g_64x64
+        0: begin : g_64x64
           fakeregfile_64x64 u_macro (
               .rclk     (clk),
               .ren_in   (row_re[r]),

@@ -3,7 +3,7 @@ package lao_ram_pkg;
 
   localparam int unsigned FLOP_BITS = 4096;  // arrays of this size or less stay in flops
   localparam int unsigned SP_MACROS = 9;
-  localparam int unsigned RF_MACROS = 3;
+  localparam int unsigned RF_MACROS = 2;
 
   // Footprints are in units of 10 nm. Each tile is charged its outline plus the 2 um placement
   // halo on every side, because small macros lose most of their area to the halo.
@@ -59,10 +59,11 @@ package lao_ram_pkg;
   endfunction
 
   // REGISTER FILE MACROS
+  // fakeregfile_128x64 is left out. Its signal pins end 24 nm from its own M4 supply rails in the
+  // same rows, so every wire that reaches them breaks the M4 spacing rules in the router.
   function automatic int unsigned rf_depth(input int unsigned macro);
     case (macro)
-      0: return 128;  // fakeregfile_128x64
-      1: return 64;  // fakeregfile_64x64
+      0: return 64;  // fakeregfile_64x64
       default: return 32;  // fakeregfile_32x46
     endcase
   endfunction
@@ -70,15 +71,13 @@ package lao_ram_pkg;
   function automatic int unsigned rf_width(input int unsigned macro);
     case (macro)
       0: return 64;
-      1: return 64;
       default: return 46;
     endcase
   endfunction
 
   function automatic longint unsigned rf_footprint(input int unsigned macro);
     case (macro)
-      0: return footprint(836, 3360);
-      1: return footprint(836, 2800);
+      0: return footprint(836, 2800);
       default: return footprint(608, 1680);
     endcase
   endfunction
