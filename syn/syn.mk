@@ -51,7 +51,7 @@ block_top    = $(or $(BLOCK_TOP_$(1)),$(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
 block_params = $(BLOCK_PARAMS_$(1))
 
-.PHONY: synth synth-units pnr equiv gate-sim gate-sim-intake gate-sim-reduced
+.PHONY: synth synth-units pnr equiv gate-sim gate-sim-intake gate-sim-reduced figures
 
 # SYNTHESIS
 synth: synth-default
@@ -63,18 +63,27 @@ synth-%:
 	@$(call syn_figures,$(SYN_BUILD)/$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/$*/figures.txt
 	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
 
-# Each unit is built on its own with the top-level constraints, and its figures are collected in
+# Each unit is built on its own at full size (eight engines) with the top-level constraints, in
+# full-UNIT beside the one-engine build that layout takes, and its figures are collected in
 # summary.txt.
-synth-units: $(addprefix synth-,$(SYN_UNITS))
+synth-full-%:
+	@echo "synthesis of $* at full size"
+	@$(call syn_run,$(SYN_BUILD)/full-$*,lao_$*,$(RTL_DIR)/common/common.f $(RTL_DIR)/$*/$*.f,,$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_SDC))
+	@$(call syn_figures,$(SYN_BUILD)/full-$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/full-$*/figures.txt
+	@head -n 10 $(SYN_BUILD)/full-$*/setup_ends.txt
+
+synth-units: $(addprefix synth-full-,$(SYN_UNITS))
 	@{ printf '%-8s %s\n' unit figures; \
-	   for unit in $(SYN_UNITS); do printf '%-8s %s\n' $$unit "$$(cat $(SYN_BUILD)/$$unit/figures.txt)"; done; \
+	   for unit in $(SYN_UNITS); do printf '%-8s %s\n' $$unit "$$(cat $(SYN_BUILD)/full-$$unit/figures.txt)"; done; \
 	 } | tee $(SYN_BUILD)/summary.txt
 
 # LAYOUT
-# PNR_BLOCKS are laid out one at a time from their synthesized netlists, to the final report at both
-# corners. pnr_check(SIGNOFF_FILE) prints the figures of signoff.tcl and fails on a negative slack at
-# either corner, an unrouted net or a violation left by the router. A missing figure fails too.
-PNR_BLOCKS ?= intake reduced
+# PNR_BLOCKS are laid out from their synthesized netlists, to the final report at both corners,
+# PNR_JOBS of them side by side. A layout of a large block takes up to 9 GB. pnr_check(SIGNOFF_FILE)
+# prints the figures of signoff.tcl and fails on a negative slack at either corner, an unrouted net
+# or a violation left by the router. A missing figure fails too.
+PNR_BLOCKS ?= intake nco rep corr trk acq ctl cmdq reduced
+PNR_JOBS   ?= 2
 
 pnr_check = (cat $(1) && awk '{ seen[$$1] = 1 } \
     /_slack_/ && $$2 < 0 { bad = bad " " $$1 } \
@@ -86,7 +95,8 @@ pnr_check = (cat $(1) && awk '{ seen[$$1] = 1 } \
 pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_BUILD)/$(1)/reports/asap7/$(1)/base
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+pnr:
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_BLOCKS))
 
 pnr-%: synth-%
 	@echo "layout of $*"
@@ -99,7 +109,9 @@ pnr-%: synth-%
 # Both netlists are proved against the RTL with the stages of the synthesis run as hints, which the
 # checker uses to guide its search and does not trust. Without them the routed ctl and acq netlists
 # were still open after 1,550 s and 2,390 s. Neither target builds what it checks.
-equiv: $(addprefix equiv-synth-,$(PNR_BLOCKS)) $(addprefix equiv-pnr-,$(PNR_BLOCKS))
+equiv:
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix equiv-synth-,$(PNR_BLOCKS)) \
+	  $(addprefix equiv-pnr-,$(PNR_BLOCKS))
 
 equiv-synth-%:
 	@echo "equivalence of the synthesized $* netlist"
@@ -128,3 +140,10 @@ gate-sim-reduced:
 	@$(call sim_gates,$(SYN_BUILD)/gate-reduced,$(SYN_BUILD)/reduced/netlist.v $(GATE_MODELS) \
 	  $(ROOT)/dv/gate/tb_gate_top.sv +build=$(BLOCK_BUILD_reduced),tb_gate_top,1)
 	@grep -q '^PASS' $(SYN_BUILD)/gate-reduced/sim_1.log
+
+# FIGURES
+# The README tables of synthesis (the full-size units, the default build and the reduced build) and
+# of layout and equivalence. A missing report or figure fails.
+figures:
+	@python3 $(SYN_ROOT)/figures.py $(BUILD) --synth $(addprefix full-,$(SYN_UNITS)) default reduced \
+	  --layout $(PNR_BLOCKS)
