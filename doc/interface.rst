@@ -110,7 +110,7 @@ entry) or high (on exit).
      - exit from reset (``rst_n`` sampled high at E0)
    * - every ready output, ``s_axil_bvalid``, ``s_axil_rvalid``, ``s_axi_bvalid``,
        ``s_axi_rvalid``, ``m_axis_tvalid``
-     - as before reset at E0, low from the cycle after E0, so no transfer completes at E1 or later
+     - unchanged at E0, low from the cycle after E0, so no transfer completes at E1 or later
      - low until E2; the first transfer on a slave port can complete at E3
    * - ``irq``
      - low from the cycle after E2
