@@ -38,6 +38,18 @@ vl_cpp_build = (mkdir -p $(1) && \
   $(VERILATOR) --cc --exe --build -j $(BUILD_JOBS) --assert --coverage-line -Wno-fatal $(VL_OPT_FLAGS) \
     --top-module $(2) -Mdir $(1) $(3) > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
 
+# RELEASE-LENGTH HARNESS
+# Built without --assert and with the simulator's fastest X handling. The open simulator's build
+# compiles its model at -O2 instead of its default -Os. RELEASE_SIM picks the one the release runs use.
+RELEASE_SIM ?= poppy
+RELEASE_OPT_FLAGS ?= -MAKEFLAGS "-j$(BUILD_JOBS) OPT_SLOW=-O1 OPT_FAST=-O2 OPT_GLOBAL=-O2"
+
+# release_cpp_build(BUILD_DIR,TOP_MODULE,ARGS), binary BUILD_DIR/V<TOP_MODULE>
+release_cpp_build = (mkdir -p $(1) && \
+  $(if $(filter poppy,$(RELEASE_SIM)),$(POPPY) verilate,$(VERILATOR) $(RELEASE_OPT_FLAGS)) \
+    --cc --exe --build -j $(BUILD_JOBS) --x-assign fast --x-initial fast --top-module $(2) -Mdir $(1) $(3) \
+    > $(1)/build.log 2>&1 || { tail -40 $(1)/build.log; exit 1; })
+
 # SYNTHESIS LINT
 # --rules chip with --no-latches refuses latches, combinational loops, undriven and multiply driven
 # nets. The macro pin lists are read as trusted empty boxes.
