@@ -16,6 +16,7 @@ ACCEPT_PLUSARGS_no_acq     := +acq=0
 ACCEPT_PLUSARGS_no_data    := +data_taps=0
 ACCEPT_PLUSARGS_no_vevl    := +vevl_taps=0
 ACCEPT_PLUSARGS_one_engine := +engines=1
+ACCEPT_PLUSARGS_one_engine_no_acq := +engines=1 +acq=0
 
 # HARNESS BUILDS
 ACCEPT_DIR    := $(ROOT)/dv/accept
@@ -46,6 +47,35 @@ $(foreach b,$(ACCEPT_BUILDS),$(eval $(call accept_harness,$(b))))
 # built once before the registered tests run in parallel
 TEST_PREREQS += $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
 
+# RELEASE HARNESS
+# The release-length runs take a build without the bound checkers and cover collection, whose
+# properties the registered tests check on every cycle, and with zero rather than random initial
+# state. The acquisition hook stays, because the acquisition model takes the capture time from it.
+# Every dump, measurement and acquisition record is still compared with the models.
+# one_engine_no_acq serves joint tracking and side-peak recovery, which need no acquisition engine.
+RELEASE_BUILDS       := $(ACCEPT_BUILDS) one_engine_no_acq
+RELEASE_BUILD_accept-jitter   := one_engine_no_acq
+RELEASE_BUILD_accept-sidepeak := one_engine_no_acq
+RELEASE_FILES_one_engine_no_acq := -F $(RTL_DIR)/builds/one_engine.f -GACQ_EN=0
+$(foreach b,$(ACCEPT_BUILDS),$(eval RELEASE_FILES_$(b) := -F $(RTL_DIR)/builds/$(b).f))
+RELEASE_CFLAGS := -CFLAGS "-std=c++17 -O2 $(RELEASE_DEBUG) -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
+                  -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ACCEPT_DIR)"
+RELEASE_VFLAGS := -Wno-fatal -Wno-lint -Wno-style -O3
+
+release_tb = $(BUILD)/accept/rel-$(1)-$(RELEASE_SIM)/Vlao_top
+
+define release_harness
+$(call release_tb,$(1)): $(ACCEPT_DEPS)
+	rm -rf $(BUILD)/accept/rel-$(1)-$(RELEASE_SIM)
+	$$(call release_cpp_build,$(BUILD)/accept/rel-$(1)-$(RELEASE_SIM),lao_top,$(RELEASE_VFLAGS) \
+	  $(RELEASE_CFLAGS) $(SIM_MACROS) $(RELEASE_FILES_$(1)) $(ROOT)/dv/bind/lao_acq_hook.sv \
+	  $(ACCEPT_CPP) $(ACCEPT_MODEL))
+
+.PHONY: release-tb-$(1)
+release-tb-$(1): $(call release_tb,$(1))
+endef
+$(foreach b,$(RELEASE_BUILDS),$(eval $(call release_harness,$(b))))
+
 # RUNS
 # The registered tests run the shortened scenarios. ACCEPT_LENGTH=full runs the release length,
 # which takes hours and is left to accept-full.
@@ -54,18 +84,24 @@ ACCEPT_SEED    ?= 1
 ACCEPT_TIMEOUT ?= $(if $(filter full,$(ACCEPT_LENGTH)),172800,$(SIM_TIMEOUT))
 ACCEPT_OUT     := $(if $(filter full,$(ACCEPT_LENGTH)),$(BUILD)/accept-full,$(BUILD))
 
+# harness of a test at the chosen length
+ACCEPT_FULL := $(filter full,$(ACCEPT_LENGTH))
+length_build = $(if $(ACCEPT_FULL),$(or $(RELEASE_BUILD_$(1)),$(ACCEPT_BUILD_$(1))),$(ACCEPT_BUILD_$(1)))
+length_tb    = $(if $(ACCEPT_FULL),$(call release_tb,$(call length_build,$(1))),$(call accept_tb,$(ACCEPT_BUILD_$(1))))
+
 # accept_run(TEST)
 define accept_run
 	rm -rf $(ACCEPT_OUT)/$(1) && mkdir -p $(ACCEPT_OUT)/$(1)
-	cd $(ACCEPT_OUT)/$(1) && timeout $(ACCEPT_TIMEOUT) $(call accept_tb,$(ACCEPT_BUILD_$(1))) \
+	cd $(ACCEPT_OUT)/$(1) && begin=$$$$(date +%s) && timeout $(ACCEPT_TIMEOUT) $(call length_tb,$(1)) \
 	  +test=$(1) +seed=$(ACCEPT_SEED) +length=$(ACCEPT_LENGTH) +verilator+seed+$(ACCEPT_SEED) \
-	  +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_$(ACCEPT_BUILD_$(1))) 2>&1 | tee run.log
+	  +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_$(call length_build,$(1))) 2>&1 | tee run.log && \
+	  echo "elapsed $$$$(( $$$$(date +%s) - begin )) s" | tee -a run.log
 	grep -q '^PASS $(1) ' $(ACCEPT_OUT)/$(1)/run.log
 endef
 
 define accept_test
 .PHONY: test-$(1)
-test-$(1): $(call accept_tb,$(ACCEPT_BUILD_$(1)))
+test-$(1): $(call length_tb,$(1))
 	$$(call accept_run,$(1))
 endef
 $(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
