@@ -30,7 +30,7 @@ ACCEPT_CFLAGS := -CFLAGS "-std=c++17 -O2 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/
 ACCEPT_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 ACCEPT_DEPS   := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv $(ROOT)/dv/bind/*.sv \
                    $(ROOT)/dv/macros/* \
-                   $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/* $(ROOT)/dv/gen/* \
+                   $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/lao_* $(ROOT)/dv/gen/* \
                    $(ACCEPT_DIR)/*.cpp $(ACCEPT_DIR)/*.h $(ROOT)/sw/lao_regs.h)
 
 accept_tb = $(BUILD)/accept/tb-$(1)/Vlao_top
@@ -92,10 +92,10 @@ length_tb    = $(if $(ACCEPT_FULL),$(call release_tb,$(call length_build,$(1))),
 # accept_run(TEST)
 define accept_run
 	rm -rf $(ACCEPT_OUT)/$(1) && mkdir -p $(ACCEPT_OUT)/$(1)
-	cd $(ACCEPT_OUT)/$(1) && begin=$$$$(date +%s) && timeout $(ACCEPT_TIMEOUT) $(call length_tb,$(1)) \
+	cd $(ACCEPT_OUT)/$(1) && begin=$$(date +%s) && timeout $(ACCEPT_TIMEOUT) $(call length_tb,$(1)) \
 	  +test=$(1) +seed=$(ACCEPT_SEED) +length=$(ACCEPT_LENGTH) +verilator+seed+$(ACCEPT_SEED) \
 	  +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_$(call length_build,$(1))) 2>&1 | tee run.log && \
-	  echo "elapsed $$$$(( $$$$(date +%s) - begin )) s" | tee -a run.log
+	  echo "elapsed $$(( $$(date +%s) - begin )) s" | tee -a run.log
 	grep -q '^PASS $(1) ' $(ACCEPT_OUT)/$(1)/run.log
 endef
 
