@@ -2490,6 +2490,9 @@ module tb;
   endtask
 
   // SEQUENCE
+  // Every test is called in a fork of its own. Verilator then builds each test as a function of its
+  // own, where it would inline them all into the one function of this initial block, whose 12 MB
+  // file took over 40 minutes to compile for coverage.
   int unsigned seed;
 
   string scenario;
@@ -2511,15 +2514,15 @@ module tb;
     wait_cycles(5);
 
     case (scenario)
-      "all":                 run_all();
-      "time_capture":        test_time_capture();
-      "event_drops":         test_event_drops();
-      "cancel_meets_commit": test_cancel_meets_commit();
-      "handoff_late":        test_handoff_late();
-      "tload_acq":           test_tload_acq();
-      "tload_start":         test_tload_start();
-      "code_gate":           test_code_gate();
-      "cmd_strobes":         test_cmd_strobes();
+      "all":                 fork run_all(); join
+      "time_capture":        fork test_time_capture(); join
+      "event_drops":         fork test_event_drops(); join
+      "cancel_meets_commit": fork test_cancel_meets_commit(); join
+      "handoff_late":        fork test_handoff_late(); join
+      "tload_acq":           fork test_tload_acq(); join
+      "tload_start":         fork test_tload_start(); join
+      "code_gate":           fork test_code_gate(); join
+      "cmd_strobes":         fork test_cmd_strobes(); join
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);
@@ -2534,33 +2537,33 @@ module tb;
 
   task automatic run_all();
     $display("registers");
-    test_registers();
-    test_same_cycle();
+    fork test_registers(); join
+    fork test_same_cycle(); join
     $display("interrupts and time");
-    test_irq();
+    fork test_irq(); join
     $display("bound");
-    test_bound();
+    fork test_bound(); join
     $display("command matrix");
-    test_command_matrix();
+    fork test_command_matrix(); join
     $display("start ranges");
-    test_start_ranges();
+    fork test_start_ranges(); join
     $display("tracking");
-    test_tracking();
+    fork test_tracking(); join
     $display("acquisition");
-    test_acquisition();
+    fork test_acquisition(); join
     $display("queue full");
-    test_queue_full();
+    fork test_queue_full(); join
     $display("late handoff, code gate and CMD strobes");
-    if (ACQ) test_handoff_leads();
-    if (ACQ) test_tload_acq();
-    test_code_gate(24);
-    test_cmd_strobes();
+    fork if (ACQ) test_handoff_leads(); join
+    fork if (ACQ) test_tload_acq(); join
+    fork test_code_gate(24); join
+    fork test_cmd_strobes(); join
     $display("records");
-    test_records();
-    check_unique();
+    fork test_records(); join
+    fork check_unique(); join
     $display("reset");
-    test_reset();
-    check_unique();
+    fork test_reset(); join
+    fork check_unique(); join
   endtask
 
   initial begin
