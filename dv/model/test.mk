@@ -51,3 +51,20 @@ model-lock:
 	cd $(BUILD)/model/lock && ./lock $(LOCK_SEEDS) $(LOCK_SIGNAL_DUMPS) $(LOCK_NOISE_DUMPS) $(LOCK_SIDE_DUMPS) \
 	  $(MODEL_JOBS) $(LOCK_BOUND) 2>&1 | tee lock.log
 	grep -q '^PASSED$$' $(BUILD)/model/lock/lock.log
+
+# Detection and false detection of aided acquisition at 42 dB-Hz against the number of noncoherent
+# steps, on the bit-exact acquisition model with the release window (1,024 delays, 8 bins of 125 Hz,
+# 120 Msps through both halfband stages). Each step count runs on the same ACQ_CURVE_TRIALS signals
+# with and without the searched code. Long, so not part of TESTS.
+ACQ_CURVE_COHERENT ?= 4
+ACQ_CURVE_TRIALS   ?= 1000
+ACQ_CURVE_STEPS    ?= 3 4 5 6
+
+.PHONY: model-acq-curve
+model-acq-curve:
+	mkdir -p $(BUILD)/model/acq-curve
+	$(CXX) $(MODEL_CXXFLAGS) -O3 -pthread -I$(ROOT)/sw $(MODEL_SOURCES) $(MODEL_DIR)/acq_curve.cpp \
+	  -o $(BUILD)/model/acq-curve/acq_curve
+	cd $(BUILD)/model/acq-curve && ./acq_curve $(ACQ_CURVE_COHERENT) $(ACQ_CURVE_TRIALS) $(MODEL_JOBS) \
+	  $(ACQ_CURVE_STEPS) 2>&1 | tee curve.log
+	grep -q '^PASSED$$' $(BUILD)/model/acq-curve/curve.log
