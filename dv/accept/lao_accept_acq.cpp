@@ -14,7 +14,9 @@ namespace {
 // The shortened scenario searches at 40 Msps, the highest rate without a halfband stage, with one
 // bin and 512 delays around the true phase. The release scenario searches at 120 Msps through both
 // stages with the window a user sets for aided acquisition (1,024 delays, 8 bins of 125 Hz) and
-// draws the true phase and Doppler in it for every trial. Samples are driven every three cycles at
+// draws the true phase and Doppler in it for every trial. Its 4 ms coherent length and 5
+// noncoherent steps are the fewest steps that met 95 % detection and 1 % false detection on the
+// acquisition model (make model-acq-curve). Samples are driven every three cycles at
 // either rate, which the block cannot tell apart.
 struct Scenario {
   double sample_rate;
@@ -29,7 +31,7 @@ struct Scenario {
 };
 
 constexpr Scenario kShort = {40e6, 0, 2, 1, 4, 4, 125.0, 0x18, false};
-constexpr Scenario kRelease = {120e6, 2, 4, 8, 4, 8, 125.0, 0x18, true};
+constexpr Scenario kRelease = {120e6, 2, 4, 8, 4, 5, 125.0, 0x18, true};
 
 constexpr uint32_t kCodeLen = 10230;
 constexpr double kCn0 = 42.0;
