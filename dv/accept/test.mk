@@ -112,7 +112,7 @@ $(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
 # processes side by side. Every part runs even when an earlier one fails, and the target fails if
 # any did.
 .PHONY: accept-full
-accept-full: $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
+accept-full: $(foreach b,$(RELEASE_BUILDS),$(call release_tb,$(b)))
 	@mkdir -p $(BUILD)/accept-full
 	@printf '%s\n' $(filter-out accept-acq accept-jitter,$(ACCEPT_TESTS)) | xargs -P $(ACCEPT_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory ACCEPT_LENGTH=full test-{} > $(BUILD)/accept-full/{}.log 2>&1 \
@@ -133,11 +133,11 @@ ACQ_FULL_TIMEOUT ?= 172800
 ACQ_FULL_DIR   := $(BUILD)/accept-full/accept-acq
 
 .PHONY: accept-acq-full
-accept-acq-full: $(call accept_tb,one_engine)
+accept-acq-full: $(call release_tb,one_engine)
 	rm -rf $(ACQ_FULL_DIR) && mkdir -p $(ACQ_FULL_DIR)
 	seq 0 $(ACQ_FULL_BATCH) $$(($(ACQ_FULL_PAIRS) - 1)) | xargs -P $(ACCEPT_JOBS) -I{} sh -c \
 	  'mkdir -p $(ACQ_FULL_DIR)/batch-{} && cd $(ACQ_FULL_DIR)/batch-{} && \
-	   timeout $(ACQ_FULL_TIMEOUT) $(call accept_tb,one_engine) +test=accept-acq +seed=$(ACCEPT_SEED) \
+	   timeout $(ACQ_FULL_TIMEOUT) $(call release_tb,one_engine) +test=accept-acq +seed=$(ACCEPT_SEED) \
 	   +length=full +first={} +count=$(ACQ_FULL_BATCH) +verilator+seed+$(ACCEPT_SEED) \
 	   +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_one_engine) > run.log 2>&1; \
 	   grep "^PASS accept-acq\|^FAIL accept-acq" run.log || echo "FAIL accept-acq batch {} ended without a verdict"'
@@ -159,14 +159,31 @@ JITTER_FULL_DIR    := $(BUILD)/accept-full/accept-jitter
 JITTER_FULL_TIMEOUT ?= 172800
 
 .PHONY: accept-jitter-full
-accept-jitter-full: $(call accept_tb,one_engine)
+accept-jitter-full: $(call release_tb,one_engine_no_acq)
 	rm -rf $(JITTER_FULL_DIR) && mkdir -p $(JITTER_FULL_DIR)
 	for c in $(JITTER_FULL_LEVELS); do for s in $(JITTER_FULL_SEEDS); do echo "$$c $$s"; done; done | \
 	  xargs -P $(ACCEPT_JOBS) -L 1 sh -c 'dir=$(JITTER_FULL_DIR)/cn0-$$0-seed-$$1; mkdir -p $$dir && cd $$dir && \
 	    begin=$$(date +%s); \
-	    timeout $(JITTER_FULL_TIMEOUT) $(call accept_tb,one_engine) +test=accept-jitter +seed=$$1 +length=full \
+	    timeout $(JITTER_FULL_TIMEOUT) $(call release_tb,one_engine_no_acq) +test=accept-jitter +seed=$$1 +length=full \
 	      +jitter_cn0=$$0 +jitter_seed=$$1 +verilator+seed+$$1 +verilator+rand+reset+2 \
-	      $(ACCEPT_PLUSARGS_one_engine) > run.log 2>&1; \
+	      $(ACCEPT_PLUSARGS_one_engine_no_acq) > run.log 2>&1; \
 	    echo "elapsed $$(( $$(date +%s) - begin )) s" >> run.log; true'
 	$(ROOT)/dv/accept/jitter_combine.py 8 $(JITTER_FULL_DIR)/*/run.log | tee $(JITTER_FULL_DIR)/jitter.log
 	grep -q '^PASSED$$' $(JITTER_FULL_DIR)/jitter.log
+
+# SPEED OF THE RELEASE HARNESS
+# Cycles per second of the harness that runs joint tracking at release length, on the shortened
+# joint-tracking run, which must pass. RELEASE_SIM selects the simulator.
+SPEED_DIR := $(BUILD)/accept-speed-$(RELEASE_SIM)
+
+.PHONY: accept-speed
+accept-speed: $(call release_tb,one_engine_no_acq)
+	rm -rf $(SPEED_DIR) && mkdir -p $(SPEED_DIR)
+	cd $(SPEED_DIR) && TIMEFORMAT='%R %U' && \
+	  { time $(call release_tb,one_engine_no_acq) +test=accept-jitter +seed=1 +length=short \
+	    $(ACCEPT_PLUSARGS_one_engine_no_acq) > run.log 2>&1; } 2> time.txt
+	@cd $(SPEED_DIR) && cycles=$$(sed -n 's/^PASS accept-jitter seed 1, \([0-9]*\) cycles$$/\1/p' run.log) && \
+	  [ -n "$$cycles" ] && read wall cpu < time.txt && \
+	  awk -v c=$$cycles -v w=$$wall -v u=$$cpu -v s=$(RELEASE_SIM) 'BEGIN { printf \
+	    "accept-speed %s: %d cycles in %.1f s wall, %.1f s CPU: %.0f cycles per second of wall clock, %.0f of CPU\n", \
+	    s, c, w, u, c / w, c / u }' | tee speed.txt
