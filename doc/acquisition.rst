@@ -417,6 +417,50 @@ has been answered. With a code port that answers within 8 cycles, as the replica
 comes at most 16 cycles after the cancel was accepted. A result already presented on ``res`` stays
 until it is taken, and control discards it by its tag.
 
+Search length for aided acquisition
+-----------------------------------
+
+The release scenario of aided acquisition searches at 42 dB-Hz with the window a user sets when the
+position and clock are roughly known: 1,024 delays of one decimated sample (0.34 chip) at 120 Msps
+through both halfband stages, 8 bins of 125 Hz and the ratio test at 1.5 (``ST_ACQ_TEST`` = 0x18).
+A user takes the longest coherent length that the snapshot holds and the bins allow, 4 ms, and then
+the fewest noncoherent steps that reach at least 95 % detection with at most 1 % false detection.
+
+We measured these rates on the bit-exact acquisition model with ``make model-acq-curve``. Every
+trial draws the signal's Doppler and code phase, the truth's place in the window (delay at least 64
+from its edges, Doppler error across the 8 bins) and the first capture sample within the spread that
+the engine shows. Each step count then searches the same captures. A detection with the signal
+counts only when the handoff phase is within half a chip of the truth. Without the signal the
+search is for a code that is not in it, and any detection is false.
+
+.. list-table::
+   :header-rows: 1
+
+   * - steps of 4 ms
+     - detected
+     - false detections
+     - trials of each kind
+   * - 3
+     - 44 (73.3 %)
+     - 0
+     - 60
+   * - 4
+     - 52 (86.7 %)
+     - 0
+     - 60
+   * - 5
+     - 59 (98.3 %)
+     - 0
+     - 60
+   * - 6
+     - 60 (100 %)
+     - 0
+     - 60
+
+The table comes from ``make model-acq-curve ACQ_CURVE_TRIALS=60 MODEL_JOBS=3``. Four steps miss the
+detection goal by far, and five are the setting of the release scenario. The run of 1,000 trials of
+each kind at five steps (``make model-acq-curve ACQ_CURVE_STEPS=5``) is given in the README.
+
 Verification hooks
 ------------------
 
