@@ -96,7 +96,9 @@ class LoadScenario {
       : bench_(bench),
         model_(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, true),
         loop_(bench.build.data_taps),
-        channels_(bench.build.channels()) {
+        channels_(bench.build.channels()),
+        acq_compared_before_(bench.acq.compared()),
+        acq_mismatches_before_(bench.acq.mismatches()) {
     loop_.attach(model_);
   }
 
@@ -148,6 +150,8 @@ class LoadScenario {
   bool acq_record_seen_ = false;
   bool acq_detected_ = false;
   unsigned acq_records_ = 0;
+  unsigned acq_compared_before_;    // scoreboard counts of the earlier passes
+  unsigned acq_mismatches_before_;
 };
 
 // SAMPLES AND TRAFFIC
@@ -766,9 +770,11 @@ void LoadScenario::check_results() {
   bench.check(bench.read(LAO_MEAS_COUNT) == bench.samples.meas_marked, "MEAS_COUNT %u, strobes %llu",
               bench.read(LAO_MEAS_COUNT), static_cast<unsigned long long>(bench.samples.meas_marked));
   bench.check(acq_records_ >= 2, "%u acquisition records", acq_records_);
-  bench.check(bench.acq.compared() == acq_records_ && bench.acq.mismatches() == 0,
-              "%u of %u acquisition records compared with the acquisition model, %u mismatches",
-              bench.acq.compared(), acq_records_, bench.acq.mismatches());
+  const unsigned compared = bench.acq.compared() - acq_compared_before_;
+  const unsigned mismatches = bench.acq.mismatches() - acq_mismatches_before_;
+  bench.check(compared == acq_records_ && mismatches == 0,
+              "%u of %u acquisition records compared with the acquisition model, %u mismatches", compared,
+              acq_records_, mismatches);
 
   // the cross of command, state and parameter class
   unsigned cells = 0, covered = 0;
