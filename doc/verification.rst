@@ -231,11 +231,6 @@ as ``accept-jitter-full``, one process for each seed and C/N0, and aided acquisi
 ``accept-acq-full``, one process for each batch of trials, and each combines its parts. Its output
 goes to ``build/accept-full/<test>/``.
 
-The release lengths were not completed in this release. One seed of joint tracking is about 121 M
-cycles (about 2.5 CPU-hours), so the 16 processes need about 10 hours on a free machine. One
-acquisition trial is about 42.5 M cycles (about 50 CPU-minutes), so the 100 trials need about 28
-hours with three jobs. Both targets were started and stopped before any process ended.
-
 .. list-table::
    :header-rows: 1
    :widths: 18 14 34 34
@@ -245,11 +240,11 @@ hours with three jobs. Both targets were started and stopped before any process 
      - shortened (``make test-accept-<name>``)
      - release (``make accept-full``)
    * - joint pilot tracking (``jitter``)
-     - ``one_engine``
+     - ``one_engine``, ``one_engine_no_acq`` at release length
      - 1 seed at each C/N0, 6 measurements after 2 dumps from a start on the true phase
      - 8 seeds at each C/N0, 300 measurements from the lock report
    * - side-peak recovery (``sidepeak``)
-     - ``one_engine``
+     - ``one_engine``, ``one_engine_no_acq`` at release length
      - 3 runs (one trial of three channels)
      - 20 runs (the first 20 of seven trials)
    * - full load (``load``)
@@ -264,11 +259,42 @@ hours with three jobs. Both targets were started and stopped before any process 
    * - aided acquisition (``acq``)
      - ``one_engine``
      - 1 trial with the signal and 1 without
-     - 50 trials with the signal and 50 without
+     - 50 trials with the signal and 50 without, 120 Msps, 1,024 delays, 8 bins, 5 steps of 4 ms
 
 The block does not know the sample rate, so the side-peak and acquisition scenarios drive a 20 Msps
 and a 40 Msps signal at one sample every three cycles. This keeps a 1 ms dump at 60,000 and 120,000
 cycles instead of 360,000.
+
+Release harness
+~~~~~~~~~~~~~~~
+
+The release lengths run on harnesses of their own (``rel-<build>`` in ``build/accept/``), because
+the harness of ``make test`` runs about 9,700 cycles per CPU second, which would take about 3.5
+hours for one seed of joint tracking. The release harness is built from the same RTL, C++ harness
+and models with these differences:
+
+* no bound checkers (``dv/bind/lao_*_chk.sv``), cover collection (``lao_ctl_cov``,
+  ``lao_plan_cov``) or assertions. Only the acquisition hook is bound, because the acquisition model
+  takes the capture times from it;
+* X handled as 0 instead of random values (``--x-assign fast --x-initial fast``). The random
+  initial state of every register is still exercised by ``make test``;
+* joint tracking and side-peak recovery run on the one-engine build without the acquisition engine
+  (``one_engine_no_acq``, ``NUM_ENGINES=1`` with ``ACQ_EN=0``), which the requirements allow for
+  these use cases.
+
+The bound checkers and assertions cost almost all of the time, and the X handling alone changed
+nothing (``tools/README.rst`` gives the figures of each simulator). The C++ harness itself takes
+about 17 % of the time of a release run, mostly in the signal generator and the models.
+
+These checks stay on at release length:
+
+* every dump, measurement record and symbol record is compared bit-exactly with the datapath and
+  loop models, and the measurement C/N0, state and mode and the lock events with the loop model;
+* every acquisition record and handoff is compared bit-exactly with the acquisition model;
+* the stream, AXI4-Lite and AXI4 agents check the handshakes at the ports, and the outputs are
+  checked during and around every reset;
+* no overrun, dropped record or late update at the end of each scenario, and the watchdog on stalled
+  transfers.
 
 Conditions
 ~~~~~~~~~~
