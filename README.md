@@ -105,7 +105,9 @@ equivalence and gate-level runs are outside CI.
 | `make formal` | the SymbiYosys proofs of `dv/formal/` |
 | `make coverage` | line and branch coverage of the RTL in every shipped build, the command cross and the test plan's cover points |
 | `make mutants` | the mutant table (deliberate test bugs, applied to copies) run against its tests |
-| `make accept-full` | every acceptance use case at release length, `ACCEPT_JOBS` processes side by side |
+| `make accept-full` | every acceptance use case at release length on the release harnesses (no bound checkers), `ACCEPT_JOBS` processes side by side |
+| `make accept-speed` | cycles per second of the release harness on the shortened joint-tracking run |
+| `make model-acq-curve` | detection and false detection of aided acquisition against the noncoherent step count, on the acquisition model |
 | `make synth`, `make synth-<unit>`, `make synth-reduced` | synthesis of the default build, of one unit, or of the one-engine build without acquisition, at the ASAP7 slow corner |
 | `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners, and equivalence of the routed netlist with the RTL |
 | `make gate-sim` | the synthesized intake and reduced-build netlists started from X in the simulator |
