@@ -16,6 +16,7 @@ ACCEPT_PLUSARGS_no_acq     := +acq=0
 ACCEPT_PLUSARGS_no_data    := +data_taps=0
 ACCEPT_PLUSARGS_no_vevl    := +vevl_taps=0
 ACCEPT_PLUSARGS_one_engine := +engines=1
+ACCEPT_PLUSARGS_one_engine_no_acq := +engines=1 +acq=0
 
 # HARNESS BUILDS
 ACCEPT_DIR    := $(ROOT)/dv/accept
@@ -29,7 +30,7 @@ ACCEPT_CFLAGS := -CFLAGS "-std=c++17 -O2 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/
 ACCEPT_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 ACCEPT_DEPS   := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv $(ROOT)/dv/bind/*.sv \
                    $(ROOT)/dv/macros/* \
-                   $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/* $(ROOT)/dv/gen/* \
+                   $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h $(ROOT)/dv/model/lao_* $(ROOT)/dv/gen/* \
                    $(ACCEPT_DIR)/*.cpp $(ACCEPT_DIR)/*.h $(ROOT)/sw/lao_regs.h)
 
 accept_tb = $(BUILD)/accept/tb-$(1)/Vlao_top
@@ -46,6 +47,35 @@ $(foreach b,$(ACCEPT_BUILDS),$(eval $(call accept_harness,$(b))))
 # built once before the registered tests run in parallel
 TEST_PREREQS += $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
 
+# RELEASE HARNESS
+# The release-length runs take a build without the bound checkers and cover collection, whose
+# properties the registered tests check on every cycle, and with zero rather than random initial
+# state. The acquisition hook stays, because the acquisition model takes the capture time from it.
+# Every dump, measurement and acquisition record is still compared with the models.
+# one_engine_no_acq serves joint tracking and side-peak recovery, which need no acquisition engine.
+RELEASE_BUILDS       := $(ACCEPT_BUILDS) one_engine_no_acq
+RELEASE_BUILD_accept-jitter   := one_engine_no_acq
+RELEASE_BUILD_accept-sidepeak := one_engine_no_acq
+RELEASE_FILES_one_engine_no_acq := -F $(RTL_DIR)/builds/one_engine.f -GACQ_EN=0
+$(foreach b,$(ACCEPT_BUILDS),$(eval RELEASE_FILES_$(b) := -F $(RTL_DIR)/builds/$(b).f))
+RELEASE_CFLAGS := -CFLAGS "-std=c++17 -O2 $(RELEASE_DEBUG) -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
+                  -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ACCEPT_DIR)"
+RELEASE_VFLAGS := -Wno-fatal -Wno-lint -Wno-style -O3
+
+release_tb = $(BUILD)/accept/rel-$(1)-$(RELEASE_SIM)/Vlao_top
+
+define release_harness
+$(call release_tb,$(1)): $(ACCEPT_DEPS)
+	rm -rf $(BUILD)/accept/rel-$(1)-$(RELEASE_SIM)
+	$$(call release_cpp_build,$(BUILD)/accept/rel-$(1)-$(RELEASE_SIM),lao_top,$(RELEASE_VFLAGS) \
+	  $(RELEASE_CFLAGS) $(SIM_MACROS) $(RELEASE_FILES_$(1)) $(ROOT)/dv/bind/lao_acq_hook.sv \
+	  $(ACCEPT_CPP) $(ACCEPT_MODEL))
+
+.PHONY: release-tb-$(1)
+release-tb-$(1): $(call release_tb,$(1))
+endef
+$(foreach b,$(RELEASE_BUILDS),$(eval $(call release_harness,$(b))))
+
 # RUNS
 # The registered tests run the shortened scenarios. ACCEPT_LENGTH=full runs the release length,
 # which takes hours and is left to accept-full.
@@ -54,18 +84,24 @@ ACCEPT_SEED    ?= 1
 ACCEPT_TIMEOUT ?= $(if $(filter full,$(ACCEPT_LENGTH)),172800,$(SIM_TIMEOUT))
 ACCEPT_OUT     := $(if $(filter full,$(ACCEPT_LENGTH)),$(BUILD)/accept-full,$(BUILD))
 
+# harness of a test at the chosen length
+ACCEPT_FULL := $(filter full,$(ACCEPT_LENGTH))
+length_build = $(if $(ACCEPT_FULL),$(or $(RELEASE_BUILD_$(1)),$(ACCEPT_BUILD_$(1))),$(ACCEPT_BUILD_$(1)))
+length_tb    = $(if $(ACCEPT_FULL),$(call release_tb,$(call length_build,$(1))),$(call accept_tb,$(ACCEPT_BUILD_$(1))))
+
 # accept_run(TEST)
 define accept_run
 	rm -rf $(ACCEPT_OUT)/$(1) && mkdir -p $(ACCEPT_OUT)/$(1)
-	cd $(ACCEPT_OUT)/$(1) && timeout $(ACCEPT_TIMEOUT) $(call accept_tb,$(ACCEPT_BUILD_$(1))) \
+	cd $(ACCEPT_OUT)/$(1) && begin=$$(date +%s) && timeout $(ACCEPT_TIMEOUT) $(call length_tb,$(1)) \
 	  +test=$(1) +seed=$(ACCEPT_SEED) +length=$(ACCEPT_LENGTH) +verilator+seed+$(ACCEPT_SEED) \
-	  +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_$(ACCEPT_BUILD_$(1))) 2>&1 | tee run.log
+	  +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_$(call length_build,$(1))) 2>&1 | tee run.log && \
+	  echo "elapsed $$(( $$(date +%s) - begin )) s" | tee -a run.log
 	grep -q '^PASS $(1) ' $(ACCEPT_OUT)/$(1)/run.log
 endef
 
 define accept_test
 .PHONY: test-$(1)
-test-$(1): $(call accept_tb,$(ACCEPT_BUILD_$(1)))
+test-$(1): $(call length_tb,$(1))
 	$$(call accept_run,$(1))
 endef
 $(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
@@ -76,7 +112,7 @@ $(foreach t,$(ACCEPT_TESTS),$(eval $(call accept_test,$(t))))
 # processes side by side. Every part runs even when an earlier one fails, and the target fails if
 # any did.
 .PHONY: accept-full
-accept-full: $(foreach b,$(ACCEPT_BUILDS),$(call accept_tb,$(b)))
+accept-full: $(foreach b,$(RELEASE_BUILDS),$(call release_tb,$(b)))
 	@mkdir -p $(BUILD)/accept-full
 	@printf '%s\n' $(filter-out accept-acq accept-jitter,$(ACCEPT_TESTS)) | xargs -P $(ACCEPT_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory ACCEPT_LENGTH=full test-{} > $(BUILD)/accept-full/{}.log 2>&1 \
@@ -97,11 +133,11 @@ ACQ_FULL_TIMEOUT ?= 172800
 ACQ_FULL_DIR   := $(BUILD)/accept-full/accept-acq
 
 .PHONY: accept-acq-full
-accept-acq-full: $(call accept_tb,one_engine)
+accept-acq-full: $(call release_tb,one_engine)
 	rm -rf $(ACQ_FULL_DIR) && mkdir -p $(ACQ_FULL_DIR)
 	seq 0 $(ACQ_FULL_BATCH) $$(($(ACQ_FULL_PAIRS) - 1)) | xargs -P $(ACCEPT_JOBS) -I{} sh -c \
 	  'mkdir -p $(ACQ_FULL_DIR)/batch-{} && cd $(ACQ_FULL_DIR)/batch-{} && \
-	   timeout $(ACQ_FULL_TIMEOUT) $(call accept_tb,one_engine) +test=accept-acq +seed=$(ACCEPT_SEED) \
+	   timeout $(ACQ_FULL_TIMEOUT) $(call release_tb,one_engine) +test=accept-acq +seed=$(ACCEPT_SEED) \
 	   +length=full +first={} +count=$(ACQ_FULL_BATCH) +verilator+seed+$(ACCEPT_SEED) \
 	   +verilator+rand+reset+2 $(ACCEPT_PLUSARGS_one_engine) > run.log 2>&1; \
 	   grep "^PASS accept-acq\|^FAIL accept-acq" run.log || echo "FAIL accept-acq batch {} ended without a verdict"'
@@ -123,14 +159,31 @@ JITTER_FULL_DIR    := $(BUILD)/accept-full/accept-jitter
 JITTER_FULL_TIMEOUT ?= 172800
 
 .PHONY: accept-jitter-full
-accept-jitter-full: $(call accept_tb,one_engine)
+accept-jitter-full: $(call release_tb,one_engine_no_acq)
 	rm -rf $(JITTER_FULL_DIR) && mkdir -p $(JITTER_FULL_DIR)
 	for c in $(JITTER_FULL_LEVELS); do for s in $(JITTER_FULL_SEEDS); do echo "$$c $$s"; done; done | \
 	  xargs -P $(ACCEPT_JOBS) -L 1 sh -c 'dir=$(JITTER_FULL_DIR)/cn0-$$0-seed-$$1; mkdir -p $$dir && cd $$dir && \
 	    begin=$$(date +%s); \
-	    timeout $(JITTER_FULL_TIMEOUT) $(call accept_tb,one_engine) +test=accept-jitter +seed=$$1 +length=full \
+	    timeout $(JITTER_FULL_TIMEOUT) $(call release_tb,one_engine_no_acq) +test=accept-jitter +seed=$$1 +length=full \
 	      +jitter_cn0=$$0 +jitter_seed=$$1 +verilator+seed+$$1 +verilator+rand+reset+2 \
-	      $(ACCEPT_PLUSARGS_one_engine) > run.log 2>&1; \
+	      $(ACCEPT_PLUSARGS_one_engine_no_acq) > run.log 2>&1; \
 	    echo "elapsed $$(( $$(date +%s) - begin )) s" >> run.log; true'
 	$(ROOT)/dv/accept/jitter_combine.py 8 $(JITTER_FULL_DIR)/*/run.log | tee $(JITTER_FULL_DIR)/jitter.log
 	grep -q '^PASSED$$' $(JITTER_FULL_DIR)/jitter.log
+
+# SPEED OF THE RELEASE HARNESS
+# Cycles per second of the harness that runs joint tracking at release length, on the shortened
+# joint-tracking run, which must pass. RELEASE_SIM selects the simulator.
+SPEED_DIR := $(BUILD)/accept-speed-$(RELEASE_SIM)
+
+.PHONY: accept-speed
+accept-speed: $(call release_tb,one_engine_no_acq)
+	rm -rf $(SPEED_DIR) && mkdir -p $(SPEED_DIR)
+	cd $(SPEED_DIR) && TIMEFORMAT='%R %U' && \
+	  { time $(call release_tb,one_engine_no_acq) +test=accept-jitter +seed=1 +length=short \
+	    $(ACCEPT_PLUSARGS_one_engine_no_acq) > run.log 2>&1; } 2> time.txt
+	@cd $(SPEED_DIR) && cycles=$$(sed -n 's/^PASS accept-jitter seed 1, \([0-9]*\) cycles$$/\1/p' run.log) && \
+	  [ -n "$$cycles" ] && read wall cpu < time.txt && \
+	  awk -v c=$$cycles -v w=$$wall -v u=$$cpu -v s=$(RELEASE_SIM) 'BEGIN { printf \
+	    "accept-speed %s: %d cycles in %.1f s wall, %.1f s CPU: %.0f cycles per second of wall clock, %.0f of CPU\n", \
+	    s, c, w, u, c / w, c / u }' | tee speed.txt
