@@ -234,3 +234,14 @@ documents only. Each row still open in this release is also a known issue in the
        three slots), ``test-top-review-tload-start`` (96 trials at the ports), the control
        checker's assertion
        ``a_no_start_after_checked_load``, ``formal-nco_seq`` (``a_tload_issued``)
+   * - Below 40 dB-Hz the side-peak monitor's window mean on the nearest side peak mostly stays
+       under ``SPTH``, so no correction is made and a channel held on the side peak is reported
+       locked, which biases every measurement of that channel.
+     - high
+     - Fixed. A joint pilot channel takes lock only once the monitor has confirmed the main peak:
+       at once in a window whose C/N0 estimate is 40 dB-Hz or more, otherwise at the end of a run
+       of 32 full windows whose mean difference stays below 3/16 of ``SPTH`` (Loop processor
+       arithmetic, Side-peak monitor). Lock at 35 dB-Hz therefore comes at update 1,024.
+     - ``make model-lock`` (20 runs at 35 dB-Hz started on the nearest side peak),
+       ``test-trk`` (runs that confirm and runs that find the side peak),
+       ``test-top-review-side-weak``

@@ -578,8 +578,9 @@ A few further rules complete the command behaviour.
 * ``REC_EN`` acts at once and is not a shadow register.
 * A track command fails on the pull-in limit when dump ``PULL_IN`` + 1 of its generation arrives
   without a lock report. With the reset loop settings a joint pilot channel reports lock within
-  the bound that Loop processor arithmetic, section Lock detectors and C/N0, gives for 35 dB-Hz, so
-  a smaller ``PULL_IN`` can release a channel that tracks correctly.
+  the bound that Loop processor arithmetic, section Lock detectors and C/N0, gives for its C/N0.
+  Below 40 dB-Hz that bound includes the side-peak monitor's confirmation of the main peak (1,024
+  dumps at 35 dB-Hz), so a smaller ``PULL_IN`` can release a channel that tracks correctly.
 * A handoff start takes the shadow settings as they stand when the acquisition result arrives.
 * A result that detects is handed off only when ``time_at - now``, taken modulo 2^64, is from 64 to
   2^32 samples, now being the time of the next sample to issue in the cycle in which control takes
@@ -683,7 +684,9 @@ Channel states
 
 Reports from the loop processor carry the generation of their dump. Control ignores a report whose
 generation differs from the channel's current generation. A lock report in PULL_IN moves the channel
-to TRACKING. A loss-of-lock report in TRACKING moves it to PULL_IN and sends an event record.
+to TRACKING. A loss-of-lock report in TRACKING moves it to PULL_IN and sends an event record. In
+joint mode the loop processor reports lock only once its side-peak monitor has confirmed the main
+peak, so a channel held on a side peak stays in PULL_IN and never reads locked.
 
 Where requests meet
 -------------------

@@ -177,6 +177,14 @@ with ``first`` set has reinitialised it.
      - 32
      - side-peak sum, signed
      - 0
+   * - ``sp_run``, ``sp_wins``
+     - 36, 5
+     - side-peak sum of the confirmation run (signed) and its full windows
+     - 0
+   * - ``sp_main``
+     - 1
+     - the side-peak monitor has confirmed the main peak
+     - 0
    * - ``plock``, ``clock``, ``locked``
      - 1 each
      - lock flags of the last window
@@ -375,7 +383,9 @@ When ``win_cnt`` reaches W = 2^WL the window closes:
   ``flock = plock or fok or (not missed and not strong)``, and then
   ``missed = not plock and not fok``.
 * ``clock = (ce_sum >> WL) <= CTH``.
-* Lock is ``plock and clock`` in a window in which the side-peak monitor made no correction. If
+* Lock is ``plock and clock`` in a window in which the side-peak monitor made no correction, and
+  it can only be taken with the main peak confirmed: ``locked`` was set, or the window had no
+  joint pilot-stage update (``sp_cnt = 0``), or ``sp_main`` is set after the monitor's decision. If
   lock is set and ``locked`` was clear, a lock report is sent; if lock is clear and ``locked`` was
   set, a loss report is sent. ``locked`` takes the lock value.
 * Every window sum and count is cleared.
@@ -387,8 +397,12 @@ secondary chips still flip the sign. The ratio of the two sums is compared in th
 the test needs no multiplier, and M_P carries the CORDIC gain of 1.6468. ``PTH`` = 440 therefore
 asks for a mean in-phase prompt of at least 0.5 of the mean prompt length, where a locked joint
 pilot channel at 35 dB-Hz gives about 0.8 and noise alone 0 with a standard deviation of about
-0.14 over 32 updates. A window in which the side-peak monitor fires never shows lock, so a channel
-on the nearest full-band side peak is not reported locked before it is corrected.
+0.14 over 32 updates. A window in which the side-peak monitor fires never shows lock. A joint
+pilot channel also needs the monitor to confirm the main peak first, because below 40 dB-Hz a
+single window often misses the side peak (see Side-peak monitor). Once lock is set it is kept
+without the confirmation, so a C/N0 estimate that wanders across 40 dB-Hz never causes a loss. A
+window with no joint pilot-stage update needs no confirmation, because the code then follows a
+sideband discriminator, which has no side peak.
 
 Frequency lock follows phase lock. The mean abs(f) test alone is never met below about 40 dB-Hz,
 and an FLL that runs at 35 dB-Hz moves the carrier enough to break phase lock, even at a quarter of
@@ -401,11 +415,11 @@ it still sees a strong signal that starts well off the carrier as long as the er
 against the update rate, and at 35 dB-Hz over 32 updates it stays below the threshold. The reset ``F1`` is 2048, an FLL of about 8 Hz that removes
 1/32 of the frequency error per update.
 
-With the reset settings a joint pilot channel at 35 dB-Hz that starts on the code phase and Doppler
-of the signal must report lock within 64 updates (two windows), whatever its carrier phase.
-``PULL_IN`` must therefore be at least 64 for such a channel, and one more window (96) is a sound
-margin. Below 40 dB-Hz the side-peak monitor does not reliably see the side peak, so a channel that
-holds on it can then be reported locked.
+With the reset settings a joint pilot channel that starts on the code phase and Doppler of the
+signal must report lock within 64 updates (two windows) at 45 dB-Hz. At 35 dB-Hz it reports lock at
+the end of its first confirmation run, update 1,024 (32 windows), whatever its carrier phase.
+``PULL_IN`` must therefore be at least 1,024 for a channel that may start below 40 dB-Hz, and one
+more window (1,056) is a sound margin.
 
 The figures below were measured on the fixed-point loop with ``make model-lock``: joint pilot
 tracking at 120 Msps with the 0.1-chip full-band spacing and the reset settings, 8 seeds per case,
@@ -546,6 +560,24 @@ discriminator response at 1/3 chip, whose magnitude is 1.5 h (1 - h) chips for a
 below 1/3 chip. ``SPTH`` must therefore be set from the committed ``OFF_SB`` (half that response is
 a sound choice). Plain rounding of m to half periods would miss a narrow spacing, which is why k is
 at least 1.
+
+After its decision the monitor confirms the main peak, which lock needs (see Lock detectors and
+C/N0). With ``strong`` the window's C/N0 estimate of at least 40 dB-Hz:
+
+* After a correction, ``sp_main``, ``sp_run`` and ``sp_wins`` are cleared.
+* Otherwise, when ``sp_cnt`` is below W, ``sp_run`` and ``sp_wins`` are cleared.
+* Otherwise, when ``strong``, ``sp_main`` is set and ``sp_run`` and ``sp_wins`` are cleared.
+* Otherwise, when ``sp_wins`` is 31, the run ends: ``sp_main`` is set if
+  ``abs(sp_run + sp_sum) < 3 x SPTH x 2^(WL + 1)`` and cleared if not, and ``sp_run`` and
+  ``sp_wins`` are cleared.
+* Otherwise ``sp_run += sp_sum`` and ``sp_wins += 1``.
+
+A run is 32 full windows, whose mean difference must stay below 3/16 of ``SPTH``. Below 40 dB-Hz the
+noise of the sideband magnitudes shrinks the monitor's response on the side peak far below its value
+on a strong signal, so one window misses most side peaks at 35 dB-Hz and a channel held on one
+would show lock. Over a run the noise averages down until the side peak and the main peak fall on
+either side of the run threshold (see the figures below). A strong window decides on its own,
+because there the window's correction test is already reliable.
 
 Symbols
 -------

@@ -788,7 +788,7 @@ survivors.
      - killed
    * - ``trk-003``
      - control
-     - ``trk/lao_trk_core.sv:401``
+     - ``trk/lao_trk_core.sv:410``
      - ``test-trk-mut``
      - killed
    * - ``trk-004``
@@ -798,12 +798,12 @@ survivors.
      - killed
    * - ``trk-005``
      - control
-     - ``trk/lao_trk_core.sv:654``
+     - ``trk/lao_trk_core.sv:694``
      - ``test-trk-mut``
      - killed
    * - ``trk-006``
      - control
-     - ``trk/lao_trk_core.sv:562``
+     - ``trk/lao_trk_core.sv:589``
      - ``test-trk-mut``
      - killed
    * - ``acq-001``

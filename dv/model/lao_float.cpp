@@ -13,6 +13,7 @@ constexpr double TWO_PI = 6.283185307179586476925286766559;
 constexpr double CORDIC_GAIN = 1.6467602581210656;
 constexpr double CHIP_RATE = 10.23e6;
 constexpr double CN0_FLL = 40.0;
+constexpr int SIDE_RUN = 32;
 
 double wrap_cycle(double a) { return a - std::floor(a + 0.5); }
 
@@ -120,7 +121,15 @@ void FloatTracker::update() {
                               : 99.0;
     flock_ = plock_ || freq_ok || (!missed_ && cn0 < CN0_FLL);
     missed_ = !plock_ && !freq_ok;
-    locked_ = plock_ && ce_sum_ / window_ <= cth_;
+
+    // The tracker runs on the main peak and has no side-peak monitor, so it takes the main peak as
+    // confirmed where the loop processor's monitor would first decide: at a strong window, or at
+    // the end of a run of weaker ones.
+    if (cn0 >= CN0_FLL || ++run_windows_ == SIDE_RUN) {
+      main_seen_ = true;
+      run_windows_ = 0;
+    }
+    locked_ = plock_ && ce_sum_ / window_ <= cth_ && (locked_ || main_seen_);
     win_cnt_ = 0;
     a_sum_ = d_sum_ = i_sum_ = fe_sum_ = ce_sum_ = 0.0;
   }

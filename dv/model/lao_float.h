@@ -79,6 +79,8 @@ class FloatTracker {
   double a_sum_ = 0.0, d_sum_ = 0.0, i_sum_ = 0.0, fe_sum_ = 0.0, ce_sum_ = 0.0;
   double mag_prev_ = 0.0;
   bool plock_ = false, flock_ = true, missed_ = false, locked_ = false;
+  int run_windows_ = 0;              // weak windows toward the main-peak confirmation
+  bool main_seen_ = false;
 
   std::vector<FloatDump> dumps_;
   std::vector<FloatMeas> meas_;

@@ -347,7 +347,33 @@ LoopOutput LoopModel::process(const Dump& dump, const ChannelSettings& settings,
     st.flock = st.plock || freq_ok || (!st.missed && st.cn0 < loop::CN0_FLL);
     st.missed = !st.plock && !freq_ok;
     st.clock = (st.ce_sum >> gains.wl) <= gains.cth;
-    bool lock = st.plock && st.clock && !st.side;
+
+    // Main-peak confirmation
+    bool full = st.sp_cnt == window;
+    bool strong = st.cn0 >= loop::CN0_FLL;
+    if (st.side) {
+      st.sp_main = false;
+      st.sp_run = 0;
+      st.sp_wins = 0;
+    } else if (!full) {
+      st.sp_run = 0;
+      st.sp_wins = 0;
+    } else if (strong) {
+      st.sp_main = true;
+      st.sp_run = 0;
+      st.sp_wins = 0;
+    } else if (st.sp_wins + 1 == loop::SIDE_RUN) {
+      int64_t run = st.sp_run + st.sp_sum;
+      st.sp_main = (run < 0 ? -run : run) < ((3 * int64_t(gains.spth)) << (gains.wl + 1));
+      st.sp_run = 0;
+      st.sp_wins = 0;
+    } else {
+      st.sp_run += st.sp_sum;
+      st.sp_wins++;
+    }
+    bool confirmed = st.sp_cnt == 0 || st.sp_main;
+
+    bool lock = st.plock && st.clock && !st.side && (st.locked || confirmed);
     uint32_t bits = (st.plock ? 1u : 0u) | (st.flock ? 2u : 0u) | (st.clock ? 4u : 0u) | (st.side ? 8u : 0u);
     if (lock != st.locked) {
       lock_report = {dump.chan, dump.gen, lock ? REPORT_LOCK : REPORT_LOSS, bits, dump.time};

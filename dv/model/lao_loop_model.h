@@ -31,6 +31,9 @@ int64_t code_error(int64_t early, int64_t late, int half_spacing);
 // Window C/N0 estimate, 40 dB-Hz in 8.8, at which a first window without lock starts the FLL
 constexpr uint16_t CN0_FLL = 10240;
 
+// Full joint pilot windows in a main-peak confirmation run below that estimate
+constexpr uint32_t SIDE_RUN = 32;
+
 extern const int CORDIC_ANGLE[14];
 extern const int LOG_CORRECTION[16];
 
@@ -61,6 +64,9 @@ struct LoopState {
   int64_t i_sum = 0;
   uint32_t fe_sum = 0, ce_sum = 0;
   int32_t sp_sum = 0;
+  int64_t sp_run = 0;                               // side-peak sums of the confirmation run
+  uint32_t sp_wins = 0;
+  bool sp_main = false;                             // main peak confirmed
   bool plock = false, flock = false, clock = false, locked = false;
   bool side = false;
   bool missed = false;                              // last window showed neither phase nor frequency lock

@@ -18,6 +18,7 @@ constexpr uint32_t CODE_LEN = 10230;
 constexpr uint64_t START = 1000;
 constexpr uint64_t SAMPLES_PER_EPOCH = 120000;
 constexpr double MAIN_PEAK = 1.0 / 6.0;  // chips, half the distance to the nearest side peak
+constexpr int CORRECTION_LIMIT = 300;    // dumps within which a side-peak correction is counted
 
 enum Scenario { SIGNAL, NOISE, SIDE_PEAK, PHASE };
 
@@ -32,6 +33,10 @@ struct Run {
   int locked_windows = 0;      // windows that closed with lock set
   int false_locks = 0;         // windows that closed with lock set off the main peak
   int side_reports = 0;
+  int corrected_at = 0;        // dump of the first window back on the main peak after a correction
+  int side_locks = 0;          // lock reports while off the main peak
+  double mean_sum[2] = {}, mean_squares[2] = {};  // side-peak window means on the main and side peak
+  int mean_count[2] = {};
 };
 
 double wrap_error(double error) {
@@ -108,6 +113,7 @@ void run_one(Run& run) {
       if (r.chan != chan) continue;
       if (r.kind == lao::REPORT_SIDE) ++run.side_reports;
       if (r.kind == lao::REPORT_LOCK && run.lock_dump == 0) run.lock_dump = dumps;
+      if (r.kind == lao::REPORT_LOCK && run.scenario == SIDE_PEAK && std::fabs(error) > MAIN_PEAK) ++run.side_locks;
       if (r.kind == lao::REPORT_LOSS && run.lock_dump != 0) ++run.losses;
       if (r.kind == lao::REPORT_CN0) {
         ++run.windows;
@@ -119,7 +125,17 @@ void run_one(Run& run) {
                       st.code_mean, st.side_mean, st.plock, st.flock, st.clock, st.side, locked);
         }
         run.locked_windows += locked;
+        if (run.scenario != NOISE) {
+          int where = std::fabs(error) > MAIN_PEAK ? 1 : 0;
+          double mean = loop.state(chan).side_mean / 65536.0;
+          run.mean_sum[where] += mean;
+          run.mean_squares[where] += mean * mean;
+          ++run.mean_count[where];
+        }
         run.false_locks += locked && (run.scenario == NOISE || std::fabs(error) > MAIN_PEAK);
+        if (run.scenario == SIDE_PEAK && run.side_reports > 0 && run.corrected_at == 0 && std::fabs(error) <= MAIN_PEAK) {
+          run.corrected_at = dumps;
+        }
       }
     }
   }
@@ -129,8 +145,11 @@ void run_one(Run& run) {
 
 // A signal or phase run must lock within the bound and hold it, noise alone must never lock, and a
 // side-peak run must see its correction and never show lock off the main peak.
+// Below 40 dB-Hz lock waits for a main-peak confirmation run, so those runs have their own length
+// and lock bound, and the 35 dB-Hz side-peak runs their own seeds and length.
 // Arguments: seeds, dumps per signal run, dumps per noise run, dumps per side-peak run, threads,
-// and the lock bound in dumps.
+// the lock bound in dumps, dumps per 35 dB-Hz run, the lock bound at 35 dB-Hz, and the seeds of
+// the 35 dB-Hz side-peak runs.
 int main(int argc, char** argv) {
   int seeds = argc > 1 ? std::atoi(argv[1]) : 8;
   int signal_dumps = argc > 2 ? std::atoi(argv[2]) : 300;
@@ -138,12 +157,15 @@ int main(int argc, char** argv) {
   int side_dumps = argc > 4 ? std::atoi(argv[4]) : 100;
   unsigned threads = argc > 5 ? unsigned(std::max(1, std::atoi(argv[5]))) : 2u;
   int bound = argc > 6 ? std::atoi(argv[6]) : 64;
+  int weak_dumps = argc > 7 ? std::atoi(argv[7]) : 1100;
+  int weak_bound = argc > 8 ? std::atoi(argv[8]) : 1024;
+  int weak_side_seeds = argc > 9 ? std::atoi(argv[9]) : 20;
 
   std::vector<Run> runs;
-  for (double cn0 : {45.0, 35.0}) {
-    for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, cn0, uint64_t(seed), signal_dumps});
-  }
-  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({PHASE, 35.0, uint64_t(seed), signal_dumps});
+  for (int seed = 1; seed <= weak_side_seeds; ++seed) runs.push_back({SIDE_PEAK, 35.0, uint64_t(seed), weak_dumps});
+  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, 35.0, uint64_t(seed), weak_dumps});
+  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({PHASE, 35.0, uint64_t(seed), weak_dumps});
+  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, 45.0, uint64_t(seed), signal_dumps});
   for (int seed = 1; seed <= seeds; ++seed) runs.push_back({NOISE, 0.0, uint64_t(seed), noise_dumps});
   for (double cn0 : {45.0, 40.0}) {
     for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIDE_PEAK, cn0, uint64_t(seed), side_dumps});
@@ -160,25 +182,32 @@ int main(int argc, char** argv) {
 
   const char* names[4] = {"signal", "noise", "side peak", "phase"};
   bool pass = true;
-  std::printf("%-10s %6s %5s %6s %8s %7s %8s %6s %6s\n", "scenario", "C/N0", "seed", "dumps", "lock at", "losses",
-              "windows", "locked", "false");
+  std::printf("%-10s %6s %5s %6s %8s %7s %8s %6s %6s %9s\n", "scenario", "C/N0", "seed", "dumps", "lock at", "losses",
+              "windows", "locked", "false", "corrected");
+  auto bound_of = [&](const Run& run) { return run.cn0 < 40.0 ? weak_bound : bound; };
   for (const Run& run : runs) {
-    bool ok = run.false_locks == 0;
-    if (run.scenario == SIGNAL || run.scenario == PHASE) ok = ok && run.lock_dump > 0 && run.lock_dump <= bound && run.losses == 0;
-    if (run.scenario == SIDE_PEAK) ok = ok && run.side_reports > 0;
+    bool ok = run.false_locks == 0 && run.side_locks == 0;
+    if (run.scenario == SIGNAL || run.scenario == PHASE) {
+      ok = ok && run.lock_dump > 0 && run.lock_dump <= bound_of(run) && run.losses == 0;
+    }
+    // At 35 dB-Hz a side peak need not be corrected, only never reported locked.
+    if (run.scenario == SIDE_PEAK && run.cn0 >= 40.0) ok = ok && run.side_reports > 0;
     pass = pass && ok;
-    std::printf("%-10s %6.1f %5llu %6d %8d %7d %8d %6d %6d %s\n", names[run.scenario],
+    std::printf("%-10s %6.1f %5llu %6d %8d %7d %8d %6d %6d %9d %s\n", names[run.scenario],
                 run.scenario == NOISE ? 0.0 : run.cn0, (unsigned long long)run.seed, run.dumps, run.lock_dump,
-                run.losses, run.windows, run.locked_windows, run.false_locks, ok ? "" : "FAIL");
+                run.losses, run.windows, run.locked_windows, run.false_locks, run.corrected_at, ok ? "" : "FAIL");
   }
 
   for (Scenario scenario : {SIGNAL, PHASE, NOISE, SIDE_PEAK}) {
     for (double cn0 : {45.0, 40.0, 35.0, 0.0}) {
       int count = 0, detected = 0, locked = 0, slowest = 0, losses = 0, windows = 0, false_locks = 0;
+      int corrected = 0, side_locks = 0, limit = cn0 < 40.0 ? weak_bound : bound;
       for (const Run& run : runs) {
         if (run.scenario != scenario || (scenario != NOISE && run.cn0 != cn0) || (scenario == NOISE && cn0 != 0.0)) continue;
         ++count;
-        detected += run.lock_dump > 0 && run.lock_dump <= bound;
+        detected += run.lock_dump > 0 && run.lock_dump <= limit;
+        corrected += run.corrected_at > 0 && run.corrected_at <= CORRECTION_LIMIT;
+        side_locks += run.side_locks;
         locked += run.lock_dump > 0;
         slowest = std::max(slowest, run.lock_dump);
         losses += run.losses;
@@ -188,7 +217,30 @@ int main(int argc, char** argv) {
       if (count == 0) continue;
       std::printf("SUMMARY %s %.0f: %d of %d locked within %d dumps, %d within the run (slowest %d), "
                   "%d losses, %d false lock windows of %d\n",
-                  names[scenario], cn0, detected, count, bound, locked, slowest, losses, false_locks, windows);
+                  names[scenario], cn0, detected, count, limit, locked, slowest, losses, false_locks, windows);
+      double sums[2] = {}, squares[2] = {};
+      int means[2] = {};
+      for (const Run& run : runs) {
+        if (run.scenario != scenario || run.cn0 != cn0 || scenario == NOISE) continue;
+        for (int where = 0; where < 2; ++where) {
+          // the sign of the side-peak difference follows the side of the peak
+          double sign = where == 1 && run.seed % 2 ? -1.0 : 1.0;
+          sums[where] += sign * run.mean_sum[where];
+          squares[where] += run.mean_squares[where];
+          means[where] += run.mean_count[where];
+        }
+      }
+      for (int where = 0; where < 2; ++where) {
+        if (means[where] < 2) continue;
+        double mean = sums[where] / means[where];
+        std::printf("SUMMARY %s %.0f: side-peak window mean on the %s peak %.4f chip, deviation %.4f chip, %d windows\n",
+                    names[scenario], cn0, where ? "side" : "main", mean,
+                    std::sqrt(std::max(0.0, squares[where] / means[where] - mean * mean)), means[where]);
+      }
+      if (scenario == SIDE_PEAK) {
+        std::printf("SUMMARY side peak %.0f: %d of %d corrected within %d dumps, %d lock reports off the main peak\n",
+                    cn0, corrected, count, CORRECTION_LIMIT, side_locks);
+      }
     }
   }
   std::printf(pass ? "PASSED\n" : "FAILED\n");

@@ -37,17 +37,21 @@ model-jitter:
 	grep -q '^PASSED$$' $(BUILD)/model/jitter/jitter.log
 
 # Lock detection with the reset settings: joint pilot runs at 45 and 35 dB-Hz, noise alone and
-# starts on the nearest full-band side peak, on the fixed-point loop. Long, so not part of TESTS.
+# starts on the nearest full-band side peak at 45, 40 and 35 dB-Hz, on the fixed-point loop. Long,
+# so not part of TESTS.
 LOCK_SEEDS        ?= 8
 LOCK_SIGNAL_DUMPS ?= 160
 LOCK_NOISE_DUMPS  ?= 200
 LOCK_SIDE_DUMPS   ?= 100
 LOCK_BOUND        ?= 64
+LOCK_WEAK_DUMPS   ?= 1100
+LOCK_WEAK_BOUND   ?= 1024
+LOCK_WEAK_SIDE    ?= 20
 
 .PHONY: model-lock
 model-lock:
 	mkdir -p $(BUILD)/model/lock
 	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_SOURCES) $(MODEL_DIR)/lock.cpp -o $(BUILD)/model/lock/lock
 	cd $(BUILD)/model/lock && ./lock $(LOCK_SEEDS) $(LOCK_SIGNAL_DUMPS) $(LOCK_NOISE_DUMPS) $(LOCK_SIDE_DUMPS) \
-	  $(MODEL_JOBS) $(LOCK_BOUND) 2>&1 | tee lock.log
+	  $(MODEL_JOBS) $(LOCK_BOUND) $(LOCK_WEAK_DUMPS) $(LOCK_WEAK_BOUND) $(LOCK_WEAK_SIDE) 2>&1 | tee lock.log
 	grep -q '^PASSED$$' $(BUILD)/model/lock/lock.log

@@ -256,6 +256,101 @@ LAO_TEST(review_side_narrow, "top-review-side-narrow") {
   tests::drain_commands(bench, 0xEE);
 }
 
+// SIDE PEAK AT 35 DB-HZ
+// Below 40 dB-Hz a joint pilot channel may only lock at the end of a confirmation run of 32
+// windows. Two channels start on the nearest side peaks and one on the main peak, each with the
+// reset window of 32 updates, and none may report lock within 40 dumps, although the one on the
+// main peak shows phase and code lock from the first window. Everything the channels send must
+// match the loop model.
+
+LAO_TEST(review_side_weak, "top-review-side-weak") {
+  fresh_start(bench);
+  lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, true);
+  lao::LoopModel loop(bench.build.data_taps);
+  loop.attach(model);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(3) | LAO_INTAKE_HIST_LOG2(12));
+  model.set_intake(0, 3, 12);
+
+  // The block does not know the sample rate, so a 20 Msps signal keeps a dump at 60,000 cycles.
+  constexpr double kSampleRate = 20e6;
+  constexpr uint32_t kCodeLen = 10230;
+  const uint8_t sec_len[4] = {20, 100, 4, 100};
+  const lao::ChannelCodes codes = lao::make_channel_codes(0x35DB, kCodeLen, sec_len);
+  lao::SignalConfig config;
+  config.sample_rate = kSampleRate;
+  config.doppler = 1700.0;
+  config.cn0 = 35.0;
+  config.gain = 20.0;
+  config.code_phase = 2345.6;
+  config.carrier_phase = 0.3;
+  config.seed = 35;
+  lao::SignalGenerator generator(config, codes);
+
+  const uint64_t start = 400;
+  const double errors[3] = {1.0 / 3.0, -1.0 / 3.0, 0.0};
+  const unsigned channels = std::min(3u, bench.build.channels());
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    lao::ChannelSettings s = tests::start_on_signal(generator, sec_len, start + 5 * chan, kSampleRate, errors[chan], 0.0);
+    loop_gains(s, 1e-3, 5);
+    s.off_fb = 13;
+    s.off_sb = 64;
+    tests::load_codes(bench, chan, codes);
+    model.load_codes(static_cast<int>(chan), codes.primary, codes.secondary);
+    tests::write_settings(bench, chan, s);
+    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS | LAO_REC_EN_EVENT);
+    bench.command(chan, LAO_OP_TRACK_JOINT, static_cast<uint8_t>(0x30 + chan), Expect::accepted());
+    model.start(static_cast<int>(chan), s);
+  }
+
+  const unsigned epochs = 40;
+  const uint64_t epoch_samples = static_cast<uint64_t>(std::llround(kCodeLen / lao::E5_CHIP_RATE * kSampleRate));
+  for (unsigned k = 1; k <= epochs; ++k) {
+    bench.samples.strobe_samples.insert(start + k * epoch_samples + epoch_samples / 2);
+  }
+  attach(bench, model, &generator);
+  run_samples(bench, start + (epochs + 1) * epoch_samples);
+  detach(bench);
+  bench.run(3000);
+
+  const auto dumps = model.take_dumps();
+  const auto meas = model.take_meas();
+  const auto reports = loop.take_reports();
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    unsigned lock_events = 0, side_events = 0;
+    for (const auto& event : bench.records.events[chan]) {
+      lock_events += event.event == LAO_EVT_LOCK;
+      side_events += event.event == LAO_EVT_SIDE_PEAK;
+    }
+    unsigned windows = 0, strong = 0;
+    for (const auto& report : reports) {
+      if (report.chan != static_cast<int>(chan)) continue;
+      if (report.kind == lao::REPORT_CN0) {
+        ++windows;
+        strong += report.value >= lao::loop::CN0_FLL;
+      }
+    }
+    const auto& latched = bench.records.meas[chan];
+    const double final_error = latched.empty() ? 0.0 :
+        code_error(generator, latched.back().time, latched.back().chip, latched.back().frac);
+    bench.note("channel %u started %+.3f chip off: %u windows, %u strong, %u side-peak events, %u lock events, "
+               "final code error %+.4f chip", chan, errors[chan], windows, strong, side_events, lock_events,
+               final_error);
+    bench.check(!latched.empty(), "channel %u sent no measurement", chan);
+    bench.check(windows >= 1 && strong == 0, "channel %u: %u windows, %u of them at 40 dB-Hz or more", chan,
+                windows, strong);
+    bench.check(lock_events == 0, "channel %u reported lock before the end of its confirmation run", chan);
+    if (errors[chan] == 0.0) {
+      const lao::LoopState& state = loop.state(static_cast<int>(chan));
+      bench.check(state.plock && state.clock, "channel %u on the main peak shows no phase and code lock, so the "
+                  "scenario does not test the confirmation", chan);
+    }
+    compare_closed_loop(bench, chan, dumps, meas, reports, {{1, 0}});
+  }
+  bench.check(bench.read(LAO_LATE_CHANNELS) == 0, "late updates");
+  clear_records(bench);
+  tests::drain_commands(bench, 0xEE);
+}
+
 // N CHANGES AND STARTS ALIGNED TO DATA SYMBOLS
 // A start with the secondary phase supplied at E5a-I index 5 and E5b-I index 1, N_INT = 4 and
 // DATA_EN set. The first integration must begin at epoch 3, where both data indices are multiples

@@ -37,6 +37,7 @@ $(foreach t,$(COVER_POINT_TESTS),$(eval $(call review_test,$(t))))
 REVIEW_ONE_TESTS := top-review-drift-4 top-review-drift-30 top-review-rates-20 top-review-rates-41 \
                     top-review-rates-80 top-review-rates-82
 REVIEW_ONE_TESTS += top-review-code-eval
+REVIEW_ONE_TESTS += top-review-side-weak
 TESTS += $(REVIEW_ONE_TESTS)
 
 REVIEW_ONE_DIR := $(BUILD)/top-tb-review-one_engine

@@ -141,6 +141,13 @@ module lao_trk_core
   logic signed [19:0] cn0_x;
   logic [16:0] side_mult;
   logic side_fire;
+  logic side_none;  // no joint pilot update in the window
+  logic signed [SRUN_W-1:0] side_run;
+  logic [SRUN_W-1:0] side_run_abs;
+  logic [SRUN_W-1:0] side_limit;
+  logic side_run_done;
+  logic side_main;
+  logic cn0_strong;
 
   logic sync_start;
   logic sync_done;
@@ -232,6 +239,8 @@ module lao_trk_core
     .code_rate     (head.code_rate),
     .cn0_prod      (prod[9]),
     .side_fire     (side_fire),
+    .side_main     (side_none || side_main),
+    .cn0_strong    (cn0_strong),
     .st_lock       (st_lock),
     .plock         (plock),
     .flock         (flock),
@@ -532,6 +541,24 @@ module lao_trk_core
     mult_round = (PROD_W'(prod[10]) + (PROD_W'(1) << 26)) >> 27;
   end
 
+  // MAIN-PEAK CONFIRMATION
+  // A strong window confirms the main peak on its own. A weaker one adds to a run of full joint
+  // pilot windows, and the run confirms when its mean stays below 3/16 of SPTH.
+  always_comb begin
+    side_run_done = side_full && !side_fire && !cn0_strong && (st.sp_wins == '1);
+    if (side_fire) begin
+      side_main = 1'b0;
+    end else if (!side_full) begin
+      side_main = st.sp_main;
+    end else if (cn0_strong) begin
+      side_main = 1'b1;
+    end else if (side_run_done) begin
+      side_main = side_run_abs < side_limit;
+    end else begin
+      side_main = st.sp_main;
+    end
+  end
+
   // DATAPATH STEPS
   always_ff @(posedge clk) begin
     case (state)
@@ -578,6 +605,7 @@ module lao_trk_core
         st.prev_valid <= 1'b1;
         side_mean     <= sp_next_q >>> coef.wl;
         side_full     <= sp_cnt_next == WCNT_W'(win_size);
+        side_none     <= sp_cnt_next == '0;
         if (win_close_now) begin
           st.win_cnt <= '0;
           st.sp_cnt  <= '0;
@@ -590,10 +618,14 @@ module lao_trk_core
       end
 
       S_SIDE: begin
-        side_mult <= (mult_round == '0) ? 17'd1 : 17'(mult_round);
-        side_fire <= side_full &&
+        side_mult  <= (mult_round == '0) ? 17'd1 : 17'(mult_round);
+        side_fire  <= side_full &&
                      (((side_mean < 0) ? -side_mean : side_mean) >= LSUM_W'(coef.spth));
+        side_run   <= st.sp_run + SRUN_W'(sp_next_q);
+        side_limit <= (SRUN_W'(coef.spth) + (SRUN_W'(coef.spth) << 1)) << (coef.wl + 4'(SRUN_LOG - 4));
       end
+
+      S_MUL5: side_run_abs <= (side_run < 0) ? -side_run : side_run;
 
       S_SLEW: begin
         st.plock  <= plock;
@@ -601,6 +633,14 @@ module lao_trk_core
         st.clock  <= clock;
         st.locked <= locked;
         st.missed <= missed;
+        st.sp_main <= side_main;
+        if (side_full && !side_fire && !cn0_strong && !side_run_done) begin
+          st.sp_run  <= side_run;
+          st.sp_wins <= st.sp_wins + 1'b1;
+        end else begin
+          st.sp_run  <= '0;
+          st.sp_wins <= '0;
+        end
         if (side_fire) begin
           upd.half_cycle <= side_mult[0];
           upd.slew          <= (prod[11] > (PROD_W'(1) << 24)) ?

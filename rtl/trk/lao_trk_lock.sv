@@ -30,6 +30,7 @@ module lao_trk_lock
   input logic        [RATE_W-1:0] code_rate,
   input logic signed [PROD_W-1:0] cn0_prod,
   input logic                     side_fire,
+  input logic                     side_main,  // main peak confirmed, or no joint pilot update
 
   // RESULTS
   output trk_state_t         st_lock,         // st with the window sums of this update
@@ -38,6 +39,7 @@ module lao_trk_lock
   output logic               clock,
   output logic               locked,
   output logic               missed,
+  output logic               cn0_strong,
   output logic signed [19:0] cn0_x,
   output logic               lock_rpt_set,
   output logic        [ 2:0] lock_rpt_kind,
@@ -154,9 +156,11 @@ module lao_trk_lock
 
   // DETECTORS
   // The phase detector compares the in-phase prompt sum with the magnitude sum in the log domain,
-  // so that it needs no multiplier. A side peak found in the same window holds lock off.
+  // so that it needs no multiplier. A side peak found in the same window holds lock off, and lock
+  // is only taken once the side-peak monitor has confirmed the main peak.
   assign phase_margin = 17'(log_val[0]) - 17'(log_val[4]);
-  assign lock_now     = plock_now && code_ok && !side_fire;
+  assign lock_now     = plock_now && code_ok && !side_fire && (st.locked || side_main);
+  assign cn0_strong   = cn0 >= CN0_FLL;
 
   assign log_done      = log_idx == 3'(NUM_LOGS + 1);
   assign log_slot      = log_idx - 3'd1;
@@ -165,7 +169,7 @@ module lao_trk_lock
   assign cn0_rpt_kind  = RPT_CN0;
   assign cn0_rpt_value = {16'd0, cn0};
   assign plock         = plock_now;
-  assign flock         = plock_now || freq_ok || (!st.missed && (cn0 < CN0_FLL));
+  assign flock         = plock_now || freq_ok || (!st.missed && !cn0_strong);
   assign missed        = !plock_now && !freq_ok;
   assign clock         = code_ok;
   assign locked        = lock_now;

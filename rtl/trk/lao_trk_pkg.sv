@@ -22,6 +22,8 @@ package lao_trk_pkg;
   localparam int unsigned SEC_MAX = 128;
   localparam int unsigned CORDIC_STAGES = 14;
   localparam int unsigned WL_MAX = 8;
+  localparam int unsigned SRUN_W = 36;  // side-peak sum of a confirmation run, signed
+  localparam int unsigned SRUN_LOG = 5;  // log2 of the windows in a confirmation run
 
   // pilot taps kept in the extended sums, in this order
   localparam logic [3:0] PILOT_TAP[NUM_PILOT_TAPS] = '{
@@ -71,6 +73,9 @@ package lao_trk_pkg;
     logic [LSUM_W-1:0]         fe_sum;
     logic [LSUM_W-1:0]         ce_sum;
     logic signed [LSUM_W-1:0]  sp_sum;
+    logic signed [SRUN_W-1:0]  sp_run;
+    logic [SRUN_LOG-1:0]       sp_wins;  // full joint pilot windows in the run
+    logic                      sp_main;  // main peak confirmed
     logic                      plock;
     logic                      flock;
     logic                      clock;

@@ -17,7 +17,9 @@ const int kSecLen[4] = {20, 100, 4, 100};
 const uint32_t kLoopReset[8] = {0x0BB707D5u, 0x080022C0u, 0x00000512u, 0x50058CA3u,
                                 0x080001B8u, 0x2400599Au, 0u, 0u};
 const int kWatchRound = 240;                 // after the reset round, with 90 rounds left
-const int kLockBound = 64;                   // dumps, from the loop note
+const int kConfirmDumps = 32 * 32;          // a main-peak confirmation run of the reset window
+const int kFadeRound = 60;                   // fading channels start, 170 rounds before the reset
+const int kFadeWl = 2;
 
 struct Channel {
   trk::Settings set;
@@ -35,7 +37,8 @@ struct Channel {
   double amplitude, noise;
   int data_bits[2];
   // lock watch of a weak or absent signal
-  int watch;                                       // 0 none, 1 must lock, 2 must never lock
+  int watch;                                       // 0 none, 1 weak signal, 2 must never lock, 3 faded
+  bool fade;                                       // amplitude alternates between 1 and 0.3
   int dumps, lock_at;
   // update waiting for its boundary
   bool pending;
@@ -110,6 +113,7 @@ void start_channel(int ch, int mode, bool sync_en, bool sec_valid, bool data_en,
   c.noise = 8.0 * std::sqrt(double(kSamples));
   c.amplitude = c.noise * std::sqrt(2.0 * std::pow(10.0, 4.5) * 1e-3);
   c.watch = 0;
+  c.fade = false;
   c.dumps = 0;
   c.lock_at = 0;
   restarts++;
@@ -122,6 +126,20 @@ void start_watched(int ch, bool signal) {
   start_channel(ch, 0, false, true, false, 1, 0.0, 0.0);
   c.amplitude = signal ? c.noise * std::sqrt(2.0 * 0.5 * std::pow(10.0, 3.5) * 1e-3) : 0.0;
   c.watch = signal ? 1 : 2;
+}
+
+// A noise-free joint pilot signal whose amplitude alternates from dump to dump, so that its C/N0
+// estimate stays near 27 dB-Hz and every window adds to a main-peak confirmation run. SPTH is set
+// above the side-peak response, so that a channel on the side peak is never corrected and its run
+// must find the side peak instead.
+void start_faded(int ch, double code_error) {
+  Channel &c = chans[ch];
+  start_channel(ch, 0, false, true, false, 1, code_error, 0.0);
+  c.noise = 0.0;
+  c.fade = true;
+  c.watch = code_error == 0.0 ? 3 : 2;
+  c.set.word[3] = (c.set.word[3] & ~0x000F0000u) | (uint32_t(kFadeWl) << 16);
+  c.set.word[5] = (c.set.word[5] & 0xFFFFu) | (30000u << 16);
 }
 
 // Restarts a channel at the edges of the arithmetic: a noise-free signal against the top of the
@@ -225,7 +243,7 @@ void make_dump(int ch) {
     } else {
       g = 0.5 * (t == 11 ? data_a : data_b) * corr_sideband(tau);
     }
-    double a = c.amplitude * atten * g;
+    double a = c.amplitude * (c.fade && (c.dumps & 1) ? 0.3 : 1.0) * atten * g;
     double re = a * std::cos(2 * M_PI * phase_err) + c.noise * noise_i[t];
     double im = a * std::sin(2 * M_PI * phase_err) + c.noise * noise_q[t];
     d.tap_i[t] = quantize(re);
@@ -305,6 +323,10 @@ void trk_tb_round(int round) {
   if (num_channels < kMaxChannels) {
     if (round == 180) start_channel(0, 1, true, false, true, 1, -0.1, 10.0);
     return;
+  }
+  if (round == kFadeRound) {
+    start_faded(4, 0.0);
+    start_faded(5, 1.0 / 3.0);
   }
   if (round == 180) {
     start_channel(3, 0, true, false, true, 1, 0.1, -20.0);
@@ -461,16 +483,26 @@ int trk_tb_finish() {
   }
   for (int ch = 0; ch < num_channels; ch++) {
     const Channel &c = chans[ch];
-    if (c.watch == 1 && (c.lock_at == 0 || c.lock_at > kLockBound)) {
-      printf("ERROR channel %d at 35 dB-Hz: no lock report within %d dumps (%d dumps run, lock at %d)\n", ch,
-             kLockBound, c.dumps, c.lock_at);
+    // Below 40 dB-Hz a joint pilot channel must not lock before its confirmation run has ended.
+    if (c.watch == 1 && c.lock_at != 0 && c.lock_at < kConfirmDumps) {
+      printf("ERROR channel %d at 35 dB-Hz reported lock at dump %d, before its confirmation run\n", ch, c.lock_at);
       errors++;
     }
     if (c.watch == 2 && c.lock_at != 0) {
-      printf("ERROR channel %d on noise alone reported lock at dump %d\n", ch, c.lock_at);
+      printf("ERROR channel %d on noise alone or on a side peak reported lock at dump %d\n", ch, c.lock_at);
+      errors++;
+    }
+    if (c.watch == 3 && (c.lock_at == 0 || c.lock_at < (32 << kFadeWl))) {
+      printf("ERROR faded channel %d on the main peak: lock at dump %d, expected at the end of its run\n", ch,
+             c.lock_at);
       errors++;
     }
     if (c.watch != 0) printf("watched channel %d: %d dumps, lock at %d\n", ch, c.dumps, c.lock_at);
+  }
+  printf("confirmation runs: %d found the main peak, %d did not\n", model->runs_confirmed, model->runs_rejected);
+  if (num_channels == kMaxChannels && (model->runs_confirmed == 0 || model->runs_rejected == 0)) {
+    printf("ERROR the faded channels did not end a confirmation run each way\n");
+    errors++;
   }
   if (data_taps && symbols_checked == 0) {
     printf("ERROR no symbol was produced\n");

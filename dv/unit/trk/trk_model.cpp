@@ -14,6 +14,7 @@ const int kLogCorr[16] = {3, 9, 14, 17, 20, 21, 22, 22, 21, 20, 18, 16, 13, 10, 
 
 enum { kRptLock = 1, kRptLoss = 2, kRptSync = 3, kRptSide = 4, kRptCn0 = 5 };
 const int64_t kCn0Fll = 10240;
+const int kRunWindows = 32;
 
 int64_t clamp(int64_t x, int64_t lo, int64_t hi) { return x < lo ? lo : (x > hi ? hi : x); }
 int64_t sat40(int64_t x) { return clamp(x, -(int64_t(1) << 39), (int64_t(1) << 39) - 1); }
@@ -286,7 +287,27 @@ Result LoopModel::dump(const Dump &d, const Settings &s, const uint8_t pilot_cod
     bool flock = plock || freq || (!c.missed && cn0 < kCn0Fll);
     c.missed = !plock && !freq;
     bool clock = (c.ce_sum >> wl) <= cth;
-    bool now = plock && clock && !peak;
+
+    // The main peak is confirmed by a strong window, or by a run of 32 full windows whose mean
+    // stays below 3 SPTH / 16. A correction or a window that is not wholly joint pilot ends the run.
+    bool full = c.sp_cnt == w;
+    bool run_end = peak || !full || cn0 >= kCn0Fll || c.run_windows == kRunWindows - 1;
+    if (peak) {
+      c.main_seen = false;
+    } else if (full && cn0 >= kCn0Fll) {
+      c.main_seen = true;
+    } else if (full && c.run_windows == kRunWindows - 1) {
+      c.main_seen = absv(c.run_sum + c.sp_sum) * 16 < int64_t(spth) * 3 * (int64_t(kRunWindows) << wl);
+      (c.main_seen ? runs_confirmed : runs_rejected)++;
+    }
+    if (run_end) {
+      c.run_sum = 0;
+      c.run_windows = 0;
+    } else {
+      c.run_sum += c.sp_sum;
+      c.run_windows++;
+    }
+    bool now = plock && clock && !peak && (c.locked || c.sp_cnt == 0 || c.main_seen);
     uint32_t bits = (plock ? 1 : 0) | (flock ? 2 : 0) | (clock ? 4 : 0) | (peak ? 8 : 0);
     if (now && !c.locked) lock = {kRptLock, bits};
     if (!now && c.locked) lock = {kRptLoss, bits};

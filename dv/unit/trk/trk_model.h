@@ -57,6 +57,10 @@ class LoopModel {
   // pilot_code[0] holds E5a-Q and pilot_code[1] E5b-Q, bit n is chip n
   Result dump(const Dump &d, const Settings &s, const uint8_t pilot_code[2][128]);
 
+  // main-peak confirmation runs that ended with and without the main peak
+  int runs_confirmed = 0;
+  int runs_rejected = 0;
+
   static void cordic(int64_t x, int64_t y, int32_t &phi, uint64_t &mag);
   static int64_t div(int64_t y, uint64_t x);
   static uint32_t log2q(uint64_t v);
@@ -76,6 +80,9 @@ class LoopModel {
     uint64_t a_sum, d_sum, fe_sum, ce_sum;
     int64_t i_sum;
     int64_t sp_sum;
+    int64_t run_sum;  // side-peak confirmation run
+    int run_windows;
+    bool main_seen;
     bool plock, flock, clock, locked, missed;
     bool synced;
     int hist[128], hist_valid[128];
