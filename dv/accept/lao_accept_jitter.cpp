@@ -185,7 +185,7 @@ void run_one(Bench& bench, const Setup& setup, Run& run) {
 LAO_TEST(accept_jitter, "accept-jitter") {
   accept::line_buffered();
   const bool full = accept::full_length();
-  const Setup setup = full ? Setup{10230, 300, 0, 700} : Setup{10230, 6, 2, 10};
+  const Setup setup = full ? Setup{10230, 300, 0, 1400} : Setup{10230, 6, 2, 10};
   const unsigned seed_only = static_cast<unsigned>(tb::plusarg_u64("jitter_seed", 0));
   const unsigned cn0_only = static_cast<unsigned>(tb::plusarg_u64("jitter_cn0", 0));
   const unsigned seeds = full ? 8 : 1;
