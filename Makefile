@@ -53,8 +53,9 @@ unit_files = $(MACRO_PINS) -F $(RTL_DIR)/common/common.f $(if $(filter common,$(
 # TESTS
 # Each dv/**/test.mk appends to TESTS and defines test-NAME.
 TESTS :=
+DV_RAM_BIND := $(ROOT)/dv/bind/lao_ram_chk.sv $(ROOT)/dv/bind/lao_ram_bind.sv
 DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
-           $(ROOT)/dv/bind/lao_bind_common.sv \
+           $(ROOT)/dv/bind/lao_bind_common.sv $(DV_RAM_BIND) \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_chk.sv) \
            $(ROOT)/dv/bind/lao_ctl_cov.sv $(ROOT)/dv/bind/lao_plan_cov.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_bind.sv)

@@ -245,3 +245,10 @@ documents only. Each row still open in this release is also a known issue in the
      - ``make model-lock`` (20 runs at 35 dB-Hz started on the nearest side peak),
        ``test-trk`` (runs that confirm and runs that find the side peak),
        ``test-top-review-side-weak``
+   * - The one-read one-write wrapper was allowed to read the word written on the same edge, taken
+       as the old word from the register file's behaviour, which its timing library does not
+       define.
+     - medium
+     - No user may issue that read. A bound assertion on every wrapper instance checks it in every
+       simulation.
+     - the checker ``a_read_during_write`` in every test, ``test-ram``

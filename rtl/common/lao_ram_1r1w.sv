@@ -14,8 +14,9 @@ module lao_ram_1r1w #(
 );
 
   // STORAGE
-  // Not reset. A read of the word written in the same cycle returns the old contents. The formal
-  // proofs define LAO_RAM_ARRAY to read every size as a plain array, which their word peeks reach.
+  // Not reset. No user may read the word written in the same cycle, because the register-file
+  // timing library does not define it. The formal proofs define LAO_RAM_ARRAY to read every size
+  // as a plain array, which their word peeks reach.
 `ifdef LAO_RAM_ARRAY
   localparam bit USE_MACRO = 1'b0;
 `else

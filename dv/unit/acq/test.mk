@@ -1,13 +1,13 @@
 TESTS += acq acq-wrap acq-tracker
 
 ACQ_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
-               $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv \
+               $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) \
                $(ROOT)/dv/unit/acq/tb_acq.sv
 
 # The three scenarios share one Verilator build, which each runs in its own folder.
 ACQ_VL_DIR  := $(BUILD)/acq-vl
 ACQ_VL_DEPS := $(wildcard $(RTL_DIR)/common/* $(RTL_DIR)/acq/* $(RTL_DIR)/macros/* $(ROOT)/dv/macros/*) \
-               $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(ROOT)/dv/unit/acq/tb_acq.sv
+               $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) $(ROOT)/dv/unit/acq/tb_acq.sv
 $(foreach t,acq acq-wrap acq-tracker,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
 
 $(ACQ_VL_DIR)/Vtb_acq: $(ACQ_VL_DEPS)

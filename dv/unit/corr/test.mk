@@ -1,7 +1,7 @@
 TESTS += corr corr-min
 
 CORR_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/corr/corr.f \
-                $(SIM_MACROS) $(ROOT)/dv/bind/lao_corr_chk.sv $(ROOT)/dv/bind/lao_corr_bind.sv \
+                $(SIM_MACROS) $(ROOT)/dv/bind/lao_corr_chk.sv $(ROOT)/dv/bind/lao_corr_bind.sv $(DV_RAM_BIND) \
                 $(ROOT)/dv/unit/corr/tb_corr.sv
 
 CORR_MIN_DEFINES := +define+CORR_ENGINES=1 +define+CORR_DATA_TAPS=0 +define+CORR_VEVL_TAPS=0

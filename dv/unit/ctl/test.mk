@@ -3,7 +3,7 @@ TESTS += ctl ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit ctl-h
 
 CTL_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
                $(SIM_MACROS) $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
-               $(ROOT)/dv/bind/lao_ctl_bind.sv $(ROOT)/dv/unit/ctl/tb_ctl.sv
+               $(ROOT)/dv/bind/lao_ctl_bind.sv $(DV_RAM_BIND) $(ROOT)/dv/unit/ctl/tb_ctl.sv
 
 # Two seeds in the simulator from a random start state, and one under Verilator for line, branch
 # and covergroup coverage. The build without the acquisition engine runs in the simulator only,

@@ -1,7 +1,7 @@
 TESTS += fifo_flops fifo_ram
 
 FIFO_SOURCES := -F $(RTL_DIR)/common/common.f $(ROOT)/dv/bind/lao_fifo_chk.sv \
-                $(SIM_MACROS) $(ROOT)/dv/bind/lao_bind_common.sv $(ROOT)/dv/unit/fifo/tb_fifo.sv
+                $(SIM_MACROS) $(ROOT)/dv/bind/lao_bind_common.sv $(DV_RAM_BIND) $(ROOT)/dv/unit/fifo/tb_fifo.sv
 
 # fifo_run(NAME,PARAMS)
 define fifo_run

@@ -1,7 +1,7 @@
 TESTS += nco nco-one
 
 NCO_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/nco/nco.f \
-               $(SIM_MACROS) $(ROOT)/dv/bind/lao_nco_chk.sv $(ROOT)/dv/bind/lao_nco_bind.sv \
+               $(SIM_MACROS) $(ROOT)/dv/bind/lao_nco_chk.sv $(ROOT)/dv/bind/lao_nco_bind.sv $(DV_RAM_BIND) \
                $(ROOT)/dv/unit/nco/tb_nco.sv
 
 # two seeds in the simulator from a random start state, one under Verilator for coverage

@@ -79,7 +79,7 @@ module tb_ram;
   end
 
   // RESULT
-  // Every shape must have checked reads, held words and reads of a word just written.
+  // Every shape must have checked reads, held words and reads of the word written the cycle before.
   initial begin
     int failures;
     int seed;

@@ -12,7 +12,7 @@ module tb_ram_check #(
     output int   errors,
     output int   reads,     // reads of a written word, checked the next cycle
     output int   holds,     // cycles without a read, checked to hold the last word
-    output int   same_word  // reads of the word written in the same cycle, or the cycle before
+    output int   same_word  // reads of the word written in the cycle before
 );
 
   logic              re;
@@ -65,6 +65,8 @@ module tb_ram_check #(
   int unsigned              same_percent;
   logic                     next_we;
   logic        [ADDR_W-1:0] next_waddr;
+  logic                     next_re;
+  logic        [ADDR_W-1:0] next_raddr;
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH+31:0] bits;
@@ -121,7 +123,7 @@ module tb_ram_check #(
       if (read_last) begin
         expected       = model[raddr];
         expected_known = written[raddr];
-        if (expected_known && (SINGLE ? wrote_last && wrote_addr == raddr : we && waddr == raddr)) begin
+        if (expected_known && wrote_last && wrote_addr == raddr) begin
           same_word++;
         end
       end
@@ -134,24 +136,23 @@ module tb_ram_check #(
 
       // STIMULUS
       // Rates change every 500 cycles, from idle spells to a read and a write in every cycle. A
-      // read of the same word goes with this cycle's write on two ports, and follows the last
-      // write on one port.
+      // read of the same word follows the last write. On two ports a read never meets the write
+      // of its own word, which the register-file timing does not define, so that write is dropped.
       if (cycle % 500 == 0) begin
         read_percent  = $urandom_range(4) * 25;
         write_percent = $urandom_range(4) * 25;
         same_percent  = $urandom_range(2) * 25;
       end
+      next_re    = ($urandom_range(99) < read_percent);
       next_we    = ($urandom_range(99) < write_percent);
       next_waddr = random_addr();
-      re    <= ($urandom_range(99) < read_percent);
+      next_raddr = ($urandom_range(99) < same_percent) ? waddr : random_addr();
+      if (!SINGLE && next_re && next_we && next_raddr == next_waddr) next_we = 1'b0;
+      re    <= next_re;
+      raddr <= next_raddr;
       we    <= next_we;
       waddr <= next_waddr;
       wdata <= random_word();
-      if ($urandom_range(99) < same_percent) begin
-        raddr <= SINGLE ? waddr : next_waddr;
-      end else begin
-        raddr <= random_addr();
-      end
       cycle++;
       done <= (cycle == CYCLES);
     end

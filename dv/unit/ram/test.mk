@@ -1,6 +1,6 @@
 TESTS += ram
 
-RAM_SOURCES := -F $(RTL_DIR)/common/common.f $(SIM_MACROS) $(ROOT)/dv/unit/ram/tb_ram_check.sv \
+RAM_SOURCES := -F $(RTL_DIR)/common/common.f $(SIM_MACROS) $(DV_RAM_BIND) $(ROOT)/dv/unit/ram/tb_ram_check.sv \
                $(ROOT)/dv/unit/ram/tb_ram.sv
 
 # Two seeds in the simulator with the wrappers from a random start state, one under Verilator for

@@ -1,7 +1,7 @@
 TESTS += rep
 
 REP_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/rep/rep.f \
-               $(SIM_MACROS) $(ROOT)/dv/bind/lao_rep_chk.sv $(ROOT)/dv/bind/lao_rep_bind.sv \
+               $(SIM_MACROS) $(ROOT)/dv/bind/lao_rep_chk.sv $(ROOT)/dv/bind/lao_rep_bind.sv $(DV_RAM_BIND) \
                $(ROOT)/dv/unit/rep/tb_rep.sv
 
 # one engine without the optional taps, for the absent-tap outputs and the smallest build

@@ -1,7 +1,7 @@
 TESTS += trk trk-min
 
 TRK_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/trk/trk.f \
-               $(SIM_MACROS) $(ROOT)/dv/bind/lao_trk_chk.sv $(ROOT)/dv/bind/lao_trk_bind.sv \
+               $(SIM_MACROS) $(ROOT)/dv/bind/lao_trk_chk.sv $(ROOT)/dv/bind/lao_trk_bind.sv $(DV_RAM_BIND) \
                $(ROOT)/dv/unit/trk/tb_trk.sv $(ROOT)/dv/unit/trk/tb_trk.cpp \
                $(ROOT)/dv/unit/trk/trk_model.cpp
 
