@@ -26,4 +26,527 @@ module lao_ifm_notch
     output logic signed [ZW-1:0] zero_im,
     output logic [15:0]          zero_mag  // squared magnitude, 2^-16 units
 );
+
+  localparam int unsigned DEPTH = 8;            // samples in flight, gradient included
+  localparam int unsigned PRODW = ZW + AW;      // filter product
+  localparam int unsigned SUMW = PRODW + 1;
+  localparam int unsigned PW_W = SUMW - ZF;     // p, and p shifted by the pole
+  localparam int unsigned SQPW = 2 * ZW;        // square of a zero part
+  localparam int unsigned SQW = SQPW + 1;       // squared magnitude of a zero
+  localparam int unsigned XSQW = 2 * XW;
+  localparam int unsigned MW = XSQW + 1 - 12;   // m, input LSB^2
+  localparam int unsigned ESTW = PWW - 8;       // whole part of the power estimate
+  localparam int unsigned GPW = XW + AW;        // gradient product
+  localparam int unsigned GSW = GPW + 1;
+  localparam int unsigned DZW = 6;              // an update is clamped to [-16, 16]
+
+  localparam logic [SQW-1:0] ZLIM = SQW'(((64'd1 << 36) - (64'd1 << 24)));
+  localparam logic signed [SUMW-1:0] HALF_P = SUMW'(64'd1 << (ZF - 1));
+  localparam logic signed [AW:0] X1_MAX = (AW + 1)'((64'd1 << (AW - 1)) - 1);
+  localparam logic signed [AW:0] X1_MIN = -(AW + 1)'(64'd1 << (AW - 1));
+  localparam logic signed [XW+1:0] Y_MAX = (XW + 2)'((64'd1 << (XW - 1)) - 1);
+  localparam logic signed [XW+1:0] Y_MIN = -(XW + 2)'(64'd1 << (XW - 1));
+
+  // Only the stages field of the reset settings depends on the build, and a stage instantiated at
+  // all is below NUM_NOTCH, so the largest build gives the same enable.
+  localparam notch_cfg_t CFG_RESET = cfg_reset(4, 128).notch;
+
+  // RESET
+  logic rst_n_q;
+
+  lao_reset #(
+      .STAGES(2)
+  ) u_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n    (rst_n_q),
+      .port_open()
+  );
+
+  // VALID PIPELINE AND SAMPLE PARITY
+  logic [DEPTH-1:0] valid_q;
+  logic             parity_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      valid_q  <= '0;
+      parity_q <= 1'b0;
+    end else begin
+      valid_q <= {valid_q[DEPTH-2:0], up.valid};
+      if (up.valid) parity_q <= !parity_q;
+    end
+  end
+
+  // ACTIVE SETTINGS
+  notch_cfg_t cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) cfg_q <= CFG_RESET;
+    else if (up.valid && up.tags.apply) cfg_q <= staged_cfg;
+  end
+
+  // STATE
+  logic signed [ZW-1:0]  z_re_q, z_im_q;
+  logic signed [AW-1:0]  x1_re_q, x1_im_q;
+  logic        [PWW-1:0] pw_q;
+  logic        [ECW-1:0] count_q;
+  logic                  engaged_q;
+  logic                  frozen_q;
+  logic signed [DZW-1:0] dz_re_q [2];  // update of the last sample of each parity
+  logic signed [DZW-1:0] dz_im_q [2];
+  logic                  kill_last_q;  // the previous sample discarded the updates in flight
+
+  // STAGE 0: TAGS AND COMMAND
+  sample_t     x_s0;
+  tags_t       tags_s0;
+  logic        up_engaged_s0;
+  logic        up_reset_s0;
+  logic        parity_s0;
+
+  always_ff @(posedge clk) begin
+    if (up.valid) begin
+      x_s0          <= up.data;
+      tags_s0       <= up.tags;
+      up_engaged_s0 <= up.engaged;
+      up_reset_s0   <= up.reset_down;
+      parity_s0     <= parity_q;
+    end
+  end
+
+  logic enabled_s0;
+  logic cmd_here;
+  logic reset_s0;
+  logic seed_s0;
+  logic kill_s0;
+
+  assign enabled_s0 = 3'(STAGE) < cfg_q.stages;
+  assign cmd_here   = tags_s0.command && staged_cmd.stage == 2'(STAGE) && enabled_s0;
+  assign reset_s0   = up_reset_s0 || !enabled_s0 || (cmd_here && staged_cmd.op == CMD_RESET);
+  assign seed_s0    = cmd_here && staged_cmd.op == CMD_SEED;
+  assign kill_s0    = reset_s0 || seed_s0 || (cmd_here && staged_cmd.op == CMD_FREEZE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) frozen_q <= 1'b0;
+    else if (valid_q[0] && cmd_here && staged_cmd.op == CMD_FREEZE) frozen_q <= 1'b1;
+    else if (valid_q[0] && cmd_here && staged_cmd.op == CMD_RELEASE) frozen_q <= 1'b0;
+  end
+
+  // SHARED SQUARER
+  // It squares the staged seed in the first cycle of a sample and the zero in every other cycle.
+  // Samples are at least three cycles apart, so the seed never meets the zero of a sample.
+  logic signed [ZW-1:0]    zop_re_q, zop_im_q;  // zero used by the sample in the filter
+  logic signed [ZW-1:0]    sq_in_re, sq_in_im;
+  logic        [SQW-2:0]   sq_re_q, sq_im_q;
+  logic                    sq_seed_q;
+  logic        [SQW-1:0]   sq_sum;
+
+  assign sq_in_re = valid_q[0] ? staged_cmd.seed_re : zop_re_q;
+  assign sq_in_im = valid_q[0] ? staged_cmd.seed_im : zop_im_q;
+
+  always_ff @(posedge clk) begin
+    sq_re_q   <= (SQW - 1)'(SQPW'(sq_in_re) * SQPW'(sq_in_re));
+    sq_im_q   <= (SQW - 1)'(SQPW'(sq_in_im) * SQPW'(sq_in_im));
+    sq_seed_q <= valid_q[0];
+  end
+
+  assign sq_sum = SQW'(sq_re_q) + SQW'(sq_im_q);
+
+  // STAGE 1: SEED CHECK, POWER INPUT
+  logic [XSQW-1:0]       xsq_re_s1, xsq_im_s1;
+  sample_t               x_s1;
+  tags_t                 tags_s1;
+  logic                  enabled_s1, up_engaged_s1, reset_s1, seed_s1, kill_s1, parity_s1;
+  logic signed [ZW-1:0]  seed_re_s1, seed_im_s1;
+  logic                  seed_taken;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[0]) begin
+      xsq_re_s1     <= XSQW'(XSQW'(x_s0.re) * XSQW'(x_s0.re));
+      xsq_im_s1     <= XSQW'(XSQW'(x_s0.im) * XSQW'(x_s0.im));
+      x_s1          <= x_s0;
+      tags_s1       <= tags_s0;
+      enabled_s1    <= enabled_s0;
+      up_engaged_s1 <= up_engaged_s0;
+      reset_s1      <= reset_s0;
+      seed_s1       <= seed_s0;
+      kill_s1       <= kill_s0;
+      parity_s1     <= parity_s0;
+      seed_re_s1    <= staged_cmd.seed_re;
+      seed_im_s1    <= staged_cmd.seed_im;
+    end
+  end
+
+  assign seed_taken = seed_s1 && sq_sum < ZLIM;
+
+  // The zero operand follows the zero between samples, so that the squarer keeps zero_mag live.
+  always_ff @(posedge clk) begin
+    if (valid_q[1] && seed_taken) begin
+      zop_re_q <= seed_re_s1;
+      zop_im_q <= seed_im_s1;
+    end else if (valid_q[1] && reset_s1) begin
+      zop_re_q <= '0;
+      zop_im_q <= '0;
+    end else begin
+      zop_re_q <= z_re_q;
+      zop_im_q <= z_im_q;
+    end
+  end
+
+  // STAGE 2: FILTER PRODUCT, PULSE TEST
+  logic [MW-1:0]         m_s2;
+  logic [PWW-1:0]        pw_s2;
+  sample_t               x_s2;
+  tags_t                 tags_s2;
+  logic                  enabled_s2, up_engaged_s2, reset_s2, kill_s2, parity_s2, adapt_s2;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      m_s2          <= MW'((XSQW + 1)'(xsq_re_s1) + (XSQW + 1)'(xsq_im_s1) >> 12);
+      pw_s2         <= reset_s1 ? '0 : pw_q;
+      x_s2          <= x_s1;
+      tags_s2       <= tags_s1;
+      enabled_s2    <= enabled_s1;
+      up_engaged_s2 <= up_engaged_s1;
+      reset_s2      <= reset_s1;
+      kill_s2       <= kill_s1;
+      parity_s2     <= parity_s1;
+      adapt_s2      <= enabled_s1 && up_engaged_s1 && !frozen_q;
+    end
+  end
+
+  logic signed [AW-1:0]  x1p_re, x1p_im;
+  logic        [ESTW-1:0] est;
+  logic                  pulse;
+  logic        [4:0]     lead_est;
+
+  assign x1p_re = reset_s2 ? '0 : x1_re_q;
+  assign x1p_im = reset_s2 ? '0 : x1_im_q;
+  assign est    = ESTW'(pw_s2 >> 8);
+  assign pulse  = est != '0 && (ESTW + 15)'(m_s2) > ((ESTW + 15)'(est) << cfg_q.pulse_shift);
+
+  // position of the highest set bit, by halves
+  // Bit 0 of a half never changes the position, so each half below the first is taken without it.
+  always_comb begin
+    logic [15:1] h16;
+    logic [7:1]  h8;
+    logic [3:1]  h4;
+    lead_est[4] = |est[ESTW-1:16];
+    h16         = lead_est[4] ? 15'(est[ESTW-1:17]) : est[15:1];
+    lead_est[3] = |h16[15:8];
+    h8          = lead_est[3] ? h16[15:9] : h16[7:1];
+    lead_est[2] = |h8[7:4];
+    h4          = lead_est[2] ? h8[7:5] : h8[3:1];
+    lead_est[1] = |h4[3:2];
+    lead_est[0] = lead_est[1] ? h4[3] : h4[1];
+  end
+
+  logic signed [PRODW-1:0] prod_rr_s3, prod_ii_s3, prod_ri_s3, prod_ir_s3;
+  logic signed [AW-1:0]    x1p_re_s3, x1p_im_s3;
+  logic signed [ZW-1:0]    zop_re_s3, zop_im_s3;
+  logic signed [PWW:0]     pw_step_s3;
+  logic        [PWW-1:0]   pw_s3;
+  logic                    pulse_s3;
+  logic        [5:0]       grad_shift_s3;
+  logic        [3:0]       pole_shift_s3;
+  logic        [15:0]      on_thr_s3, off_thr_s3;
+  logic        [ECW-1:0]   eng_count_s3, dis_count_s3;
+  sample_t                 x_s3;
+  tags_t                   tags_s3;
+  logic                    enabled_s3, up_engaged_s3, reset_s3, kill_s3, parity_s3, adapt_s3;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      prod_rr_s3    <= PRODW'(zop_re_q) * PRODW'(x1p_re);
+      prod_ii_s3    <= PRODW'(zop_im_q) * PRODW'(x1p_im);
+      prod_ri_s3    <= PRODW'(zop_re_q) * PRODW'(x1p_im);
+      prod_ir_s3    <= PRODW'(zop_im_q) * PRODW'(x1p_re);
+      x1p_re_s3     <= x1p_re;
+      x1p_im_s3     <= x1p_im;
+      zop_re_s3     <= zop_re_q;
+      zop_im_s3     <= zop_im_q;
+      pw_step_s3    <= $signed({1'b0, PWW'(m_s2) << 8}) - $signed({1'b0, pw_s2});
+      pw_s3         <= pw_s2;
+      pulse_s3      <= pulse;
+      grad_shift_s3 <= 6'(cfg_q.step_shift) + 6'(lead_est) - 6'd7;
+      pole_shift_s3 <= cfg_q.pole_shift;
+      on_thr_s3     <= cfg_q.on_thr;
+      off_thr_s3    <= cfg_q.off_thr;
+      eng_count_s3  <= cfg_q.eng_count;
+      dis_count_s3  <= cfg_q.dis_count;
+      x_s3          <= x_s2;
+      tags_s3       <= tags_s2;
+      enabled_s3    <= enabled_s2;
+      up_engaged_s3 <= up_engaged_s2;
+      reset_s3      <= reset_s2;
+      kill_s3       <= kill_s2;
+      parity_s3     <= parity_s2;
+      adapt_s3      <= adapt_s2;
+    end
+  end
+
+  // STAGE 3: ROUNDED PRODUCT, ZERO AND POWER UPDATE
+  logic signed [SUMW-1:0] sum_re, sum_im;
+  logic                   over;
+  logic        [15:0]     zz;
+  logic signed [DZW-1:0]  dz_re, dz_im;
+
+  assign sum_re = SUMW'(prod_rr_s3) - SUMW'(prod_ii_s3) + HALF_P;
+  assign sum_im = SUMW'(prod_ri_s3) + SUMW'(prod_ir_s3) + HALF_P;
+  assign over   = sq_sum >= ZLIM;
+  assign zz     = (sq_sum >> 20) > SQW'(16'hFFFF) ? 16'hFFFF : 16'(sq_sum >> 20);
+  assign dz_re  = (kill_s3 || kill_last_q) ? '0 : dz_re_q[parity_s3];
+  assign dz_im  = (kill_s3 || kill_last_q) ? '0 : dz_im_q[parity_s3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      z_re_q      <= '0;
+      z_im_q      <= '0;
+      pw_q        <= '0;
+      kill_last_q <= 1'b0;
+    end else if (valid_q[3]) begin
+      kill_last_q <= kill_s3;
+      if (!enabled_s3) begin
+        z_re_q <= zop_re_s3;
+        z_im_q <= zop_im_s3;
+      end else if (over) begin
+        z_re_q <= zop_re_s3 - (zop_re_s3 >>> 14);
+        z_im_q <= zop_im_s3 - (zop_im_s3 >>> 14);
+      end else begin
+        z_re_q <= zop_re_s3 + ZW'(dz_re);
+        z_im_q <= zop_im_s3 + ZW'(dz_im);
+      end
+      if (enabled_s3 && !pulse_s3) pw_q <= PWW'($signed({1'b0, pw_s3}) + (pw_step_s3 >>> 8));
+      else pw_q <= pw_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) zero_mag <= '0;
+    else if (!sq_seed_q) zero_mag <= zz;
+  end
+
+  logic signed [PW_W-1:0] p_re_s4, p_im_s4, pp_re_s4, pp_im_s4;
+  logic                   on_s4, off_s4, pulse_s4, adapt_s4;
+  logic        [5:0]      grad_shift_s4;
+  sample_t                x_s4;
+  tags_t                  tags_s4;
+  logic                   enabled_s4, up_engaged_s4, reset_s4, parity_s4;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[3]) begin
+      p_re_s4       <= PW_W'(sum_re >>> ZF);
+      p_im_s4       <= PW_W'(sum_im >>> ZF);
+      pp_re_s4      <= PW_W'(sum_re >>> (ZF + 32'(pole_shift_s3)));
+      pp_im_s4      <= PW_W'(sum_im >>> (ZF + 32'(pole_shift_s3)));
+      on_s4         <= zz >= on_thr_s3;
+      off_s4        <= zz < off_thr_s3;
+      pulse_s4      <= pulse_s3;
+      adapt_s4      <= adapt_s3 && !pulse_s3;
+      grad_shift_s4 <= grad_shift_s3;
+      x_s4          <= x_s3;
+      tags_s4       <= tags_s3;
+      enabled_s4    <= enabled_s3;
+      up_engaged_s4 <= up_engaged_s3;
+      reset_s4      <= reset_s3;
+      parity_s4     <= parity_s3;
+    end
+  end
+
+  // STAGE 4: FILTER STATE, OUTPUT, ENGAGEMENT
+  // y is formed from x and the rounded product alongside x1, because x1 - p equals x - (p >> r)
+  // unless x1 saturates, and then y follows from the bound that x1 took.
+  logic signed [AW+5:0] x1_full_re, x1_full_im;
+  logic signed [AW-1:0] x1_re, x1_im;
+  logic signed [XW-1:0] y_re, y_im;
+  logic                 sat_x1_re, sat_x1_im, sat_y_re, sat_y_im, saturated;
+
+  function automatic logic signed [XW-1:0] sat_y(input logic signed [PW_W+1:0] v);
+    if (v > (PW_W + 2)'(Y_MAX)) return XW'(Y_MAX);
+    if (v < (PW_W + 2)'(Y_MIN)) return XW'(Y_MIN);
+    return XW'(v);
+  endfunction
+
+  function automatic logic y_clamps(input logic signed [PW_W+1:0] v);
+    return v > (PW_W + 2)'(Y_MAX) || v < (PW_W + 2)'(Y_MIN);
+  endfunction
+
+  always_comb begin
+    logic signed [PW_W+1:0] y_low_re, y_low_im, y_high_re, y_high_im, y_open_re, y_open_im;
+    logic signed [PW_W+1:0] y_pick_re, y_pick_im;
+
+    x1_full_re = (AW + 6)'(x_s4.re) + (AW + 6)'(p_re_s4) - (AW + 6)'(pp_re_s4);
+    x1_full_im = (AW + 6)'(x_s4.im) + (AW + 6)'(p_im_s4) - (AW + 6)'(pp_im_s4);
+    sat_x1_re  = x1_full_re > (AW + 6)'(X1_MAX) || x1_full_re < (AW + 6)'(X1_MIN);
+    sat_x1_im  = x1_full_im > (AW + 6)'(X1_MAX) || x1_full_im < (AW + 6)'(X1_MIN);
+    x1_re      = sat_x1_re ? (x1_full_re[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_re);
+    x1_im      = sat_x1_im ? (x1_full_im[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_im);
+
+    y_open_re  = (PW_W + 2)'(x_s4.re) - (PW_W + 2)'(pp_re_s4);
+    y_open_im  = (PW_W + 2)'(x_s4.im) - (PW_W + 2)'(pp_im_s4);
+    y_high_re  = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_re_s4);
+    y_high_im  = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_im_s4);
+    y_low_re   = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_re_s4);
+    y_low_im   = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_im_s4);
+    y_pick_re  = !sat_x1_re ? y_open_re : x1_full_re[AW+5] ? y_low_re : y_high_re;
+    y_pick_im  = !sat_x1_im ? y_open_im : x1_full_im[AW+5] ? y_low_im : y_high_im;
+    y_re       = sat_y(y_pick_re);
+    y_im       = sat_y(y_pick_im);
+    sat_y_re   = y_clamps(y_pick_re);
+    sat_y_im   = y_clamps(y_pick_im);
+    saturated  = sat_x1_re || sat_x1_im || sat_y_re || sat_y_im;
+  end
+
+  logic           engaged_from, engaged_next;
+  logic [ECW-1:0] count_from, count_step, count_next;
+
+  always_comb begin
+    engaged_from = reset_s4 ? 1'b0 : engaged_q;
+    count_from   = reset_s4 ? '0 : count_q;
+    count_step   = (engaged_from ? off_s4 : on_s4) ? count_from + 1'b1 : '0;
+    engaged_next = engaged_from;
+    count_next   = count_from;
+    if (enabled_s4 && up_engaged_s4 && !pulse_s4) begin
+      if (count_step >= (engaged_from ? dis_count_s3 : eng_count_s3)) begin
+        engaged_next = !engaged_from;
+        count_next   = '0;
+      end else begin
+        count_next = count_step;
+      end
+    end
+    if (!up_engaged_s4) begin
+      engaged_next = 1'b0;
+      count_next   = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      x1_re_q   <= '0;
+      x1_im_q   <= '0;
+      engaged_q <= 1'b0;
+      count_q   <= '0;
+    end else if (valid_q[4]) begin
+      x1_re_q   <= enabled_s4 ? x1_re : '0;
+      x1_im_q   <= enabled_s4 ? x1_im : '0;
+      engaged_q <= engaged_next;
+      count_q   <= count_next;
+    end
+  end
+
+  // OUTPUT AND EVENTS
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      down.data.re    <= engaged_next ? y_re : x_s4.re;
+      down.data.im    <= engaged_next ? y_im : x_s4.im;
+      down.tags       <= tags_s4;
+      down.engaged    <= engaged_next;
+      down.reset_down <= reset_s4 || (engaged_q && !engaged_next);
+    end
+  end
+
+  assign down.valid = valid_q[LAT_NOTCH-1];
+
+  logic [STATW-1:0] sat_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      engage_event    <= 1'b0;
+      disengage_event <= 1'b0;
+      sat_event       <= 1'b0;
+      sat_count_q     <= '0;
+      sat_hold        <= '0;
+    end else begin
+      engage_event    <= valid_q[4] && engaged_next && (!engaged_q || reset_s4);
+      disengage_event <= valid_q[4] && engaged_q && (reset_s4 || !engaged_next);
+      sat_event       <= valid_q[4] && saturated;
+      if (valid_q[4] && tags_s4.win_end) begin
+        sat_hold    <= sat_count_q + STATW'(saturated);
+        sat_count_q <= '0;
+      end else if (valid_q[4]) begin
+        sat_count_q <= sat_count_q + STATW'(saturated);
+      end
+    end
+  end
+
+  // STAGE 5 TO 7: GRADIENT
+  // The update waits two samples before it reaches the zero, which gives the multiply, the sum and
+  // the rounding a cycle each after the output.
+  logic signed [XW-1:0]  y_re_s5, y_im_s5;
+  logic                  adapt_s5, parity_s5;
+  logic        [5:0]     grad_shift_s5;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[4]) begin
+      y_re_s5       <= y_re;
+      y_im_s5       <= y_im;
+      adapt_s5      <= adapt_s4;
+      parity_s5     <= parity_s4;
+      grad_shift_s5 <= grad_shift_s4;
+    end
+  end
+
+  logic signed [GPW-1:0] gprod_rr_s6, gprod_ii_s6, gprod_ir_s6, gprod_ri_s6;
+  logic                  adapt_s6, parity_s6;
+  logic        [5:0]     grad_shift_s6;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[5]) begin
+      gprod_rr_s6   <= GPW'(y_re_s5) * GPW'(x1p_re_s3);
+      gprod_ii_s6   <= GPW'(y_im_s5) * GPW'(x1p_im_s3);
+      gprod_ir_s6   <= GPW'(y_im_s5) * GPW'(x1p_re_s3);
+      gprod_ri_s6   <= GPW'(y_re_s5) * GPW'(x1p_im_s3);
+      adapt_s6      <= adapt_s5;
+      parity_s6     <= parity_s5;
+      grad_shift_s6 <= grad_shift_s5;
+    end
+  end
+
+  logic signed [GSW-1:0] grad_re_s7, grad_im_s7;
+  logic                  adapt_s7, parity_s7;
+  logic        [5:0]     grad_shift_s7;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[6]) begin
+      grad_re_s7    <= GSW'(gprod_rr_s6) + GSW'(gprod_ii_s6);
+      grad_im_s7    <= GSW'(gprod_ir_s6) - GSW'(gprod_ri_s6);
+      adapt_s7      <= adapt_s6;
+      parity_s7     <= parity_s6;
+      grad_shift_s7 <= grad_shift_s6;
+    end
+  end
+
+  // rnd(g, k) equals ((g >> (k - 1)) + 1) >> 1, so the shift comes first and the rounding add is
+  // only as wide as the clamp needs.
+  function automatic logic signed [DZW-1:0] grad_step(input logic signed [GSW-1:0] g,
+                                                     input logic [5:0] shift);
+    logic signed [GSW-1:0] v;
+    logic signed [7:0]     w;
+    v = g >>> shift;
+    if (v > GSW'(63)) w = 8'sd63;
+    else if (v < -GSW'(64)) w = -8'sd64;
+    else w = 8'(v);
+    w = (w + 8'sd1) >>> 1;
+    if (w > 8'sd16) return DZW'(16);
+    if (w < -8'sd16) return -DZW'(16);
+    return DZW'(w);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      dz_re_q[0] <= '0;
+      dz_im_q[0] <= '0;
+      dz_re_q[1] <= '0;
+      dz_im_q[1] <= '0;
+    end else if (valid_q[7]) begin
+      dz_re_q[parity_s7] <= adapt_s7 ? grad_step(grad_re_s7, grad_shift_s7) : '0;
+      dz_im_q[parity_s7] <= adapt_s7 ? grad_step(grad_im_s7, grad_shift_s7) : '0;
+    end
+  end
+
+  // LIVE STATE
+  assign engaged = engaged_q;
+  assign frozen  = frozen_q;
+  assign zero_re = z_re_q;
+  assign zero_im = z_im_q;
+
 endmodule
