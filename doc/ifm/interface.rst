@@ -154,7 +154,7 @@ sampled low (entry) or high (exit), as in the tracking block.
      - low until E2, the first transfer can complete at E3
    * - ``out_valid``, ``out_strobe``
      - low from the cycle after E2
-     - low until the first output sample, ``LATENCY`` cycles after input sample ``LOOKAHEAD``
+     - low until the first output sample, a fill sample, ``LATENCY`` cycles after input sample 0
    * - ``irq``
      - low from the cycle after E2
      - low until an interrupt source is set by an event after E2
@@ -294,7 +294,8 @@ Registers
 
 The register space is 4 KiB. Registers are 32 bits wide and word aligned. The conventions are those
 of the tracking block: reads of reserved bits return 0 and writes to them are ignored; an access to
-an address that no register occupies, or to a stage page beyond ``NUM_NOTCH``, answers SLVERR, the
+an address that no register occupies, or to ``SNAP_SAT`` k or a stage page with k of ``NUM_NOTCH``
+or more, answers SLVERR, the
 write has no effect and the read returns 0; a write to a read-only register is ignored and answered
 OKAY; a read and a write accepted in the same cycle on the same address are ordered read first;
 byte strobes are honoured per byte, except that ``CTRL`` and ``STAGE_CMD`` writes need all four and
