@@ -1,0 +1,3 @@
+-F ../ifm.f
+-GNUM_NOTCH=4
+-GLOOKAHEAD=128

@@ -1,0 +1,3 @@
+-F ../ifm.f
+-GNUM_NOTCH=1
+-GLOOKAHEAD=16
