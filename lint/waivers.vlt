@@ -39,3 +39,16 @@ lint_off -rule UNDRIVEN -file "*macros/fake*"
 lint_off -rule PINCONNECTEMPTY -file "*/lao_intake.sv" -match "*'port_open'*"
 lint_off -rule PINCONNECTEMPTY -file "*/lao_trk.sv" -match "*'port_open'*"
 lint_off -rule PINCONNECTEMPTY -file "*/lao_corr.sv" -match "*'port_open'*"
+
+// The front end's package holds the widths and latencies of every unit and the bound checkers, and
+// its reset settings take the stage count as a plain integer.
+lint_off -rule UNUSEDPARAM -file "*lao_ifm_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*lao_ifm_pkg.sv" -match "*num_notch*"
+
+// The blanker and the output stage take no cascade flags from the hop before them.
+lint_off -rule UNUSEDSIGNAL -file "*/lao_ifm_stream_if.sv" -match "*'engaged'*"
+lint_off -rule UNUSEDSIGNAL -file "*/lao_ifm_stream_if.sv" -match "*'reset_down'*"
+
+// The front end's input and output stages have no handshake output to gate.
+lint_off -rule PINCONNECTEMPTY -file "*/lao_ifm_in.sv" -match "*'port_open'*"
+lint_off -rule PINCONNECTEMPTY -file "*/lao_ifm_out.sv" -match "*'port_open'*"
