@@ -269,9 +269,17 @@ module lao_ifm_regs
 
   // Register writes land at the end of the second cycle after acceptance, at the edge at which the
   // read pipeline samples the registers, so a read accepted with a write sees the old value.
-  function automatic logic wr_at(input logic [9:0] a);
-    return write_s2 && !write_err && write_word == a;
-  endfunction
+  logic write_now;
+  logic wr_irq_status;
+  logic wr_irq_enable;
+  logic wr_sticky;
+  logic wr_overrun;
+
+  assign write_now     = write_s2 && !write_err;
+  assign wr_irq_status = write_now && write_word == A_IRQ_STATUS;
+  assign wr_irq_enable = write_now && write_word == A_IRQ_ENABLE;
+  assign wr_sticky     = write_now && write_word == A_STICKY;
+  assign wr_overrun    = write_now && write_word == A_OVERRUN;
 
   // APPLY AND STAGE COMMAND
   // Both are decided at acceptance, so the pending bits read set from the next edge and the tag can
@@ -338,7 +346,7 @@ module lao_ifm_regs
     always_ff @(posedge clk) begin
       if (!unit_rst_n) begin
         shadow[s] <= shadow_reset(s);
-      end else if (wr_at(shadow_addr(s))) begin
+      end else if (write_now && write_word == shadow_addr(s)) begin
         shadow[s] <= (shadow[s] & ~(write_bytes & MASK)) | (write_bits & MASK);
       end
     end
@@ -387,7 +395,7 @@ module lao_ifm_regs
     |engage_event
   };
   assign sticky_set = {duty_event, clip_event, |sat_event, overrun_event};
-  assign overrun_base = wr_at(A_OVERRUN) ? 32'h0 : overrun_count;
+  assign overrun_base = wr_overrun ? 32'h0 : overrun_count;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -397,12 +405,12 @@ module lao_ifm_regs
       overrun_count <= '0;
       irq           <= 1'b0;
     end else begin
-      if (wr_at(A_IRQ_ENABLE)) begin
+      if (wr_irq_enable) begin
         irq_enable <= (irq_enable & ~write_bytes[IRQ_BITS-1:0]) | write_bits[IRQ_BITS-1:0];
       end
-      irq_status <= (irq_status & ~(wr_at(A_IRQ_STATUS) ? write_bits[IRQ_BITS-1:0] : '0)) |
+      irq_status <= (irq_status & ~(wr_irq_status ? write_bits[IRQ_BITS-1:0] : '0)) |
                     irq_set;
-      sticky <= (sticky & ~(wr_at(A_STICKY) ? write_bits[3:0] : 4'h0)) | sticky_set;
+      sticky <= (sticky & ~(wr_sticky ? write_bits[3:0] : 4'h0)) | sticky_set;
       overrun_count <= overrun_base + 32'(overrun_event && overrun_base != '1);
       irq <= |(irq_status & irq_enable);
     end
