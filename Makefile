@@ -33,6 +33,12 @@ BUILDS := default no_acq no_data no_vevl one_engine
 
 MISSING_UNITS = $(foreach u,$(ALL_UNITS),$(if $(wildcard $(RTL_DIR)/$(u)/$(u).f),,$(u)))
 
+# The interference mitigation front end is a block of its own with one file list. Each unit is
+# checked with that list as its own top, and each build with the top lao_ifm_top.
+IFM_UNITS  := regs in notch blank out
+IFM_BUILDS := ifm_default ifm_min
+IFM_LIST   := $(RTL_DIR)/ifm/ifm.f
+
 # wrapper tops and parameter sets checked for the common unit
 COMMON_TOPS := lao_fifo:-GDEPTH=4:-GWIDTH=10 lao_fifo:-GDEPTH=1024:-GWIDTH=16 \
                lao_ram_sp:-GDEPTH=256:-GWIDTH=256 lao_ram_sp:-GDEPTH=64:-GWIDTH=32 \
@@ -63,15 +69,15 @@ include $(ROOT)/dv/tests/review.mk
 include $(ROOT)/dv/formal/formal.mk
 include $(ROOT)/dv/coverage/coverage.mk
 
-.PHONY: help lint lint-units lint-top elab elab-units elab-top test mutants mutant-build check-units \
-        clean
+.PHONY: help lint lint-units lint-top lint-ifm elab elab-units elab-top elab-ifm test mutants \
+        mutant-build check-units clean
 
 help:
-	@echo "targets: lint test elab formal coverage mutants lint-units elab-units clean"
+	@echo "targets: lint test elab formal coverage mutants lint-units elab-units lint-ifm elab-ifm clean"
 	@echo "tests: $(TESTS)"
 
 # LINT
-lint: lint-units lint-top
+lint: lint-units lint-top lint-ifm
 
 lint-units:
 	@for u in $(UNITS); do \
@@ -98,13 +104,25 @@ lint-top: check-units
 	  $(SLANG_LINT) -q $(MACRO_PINS) -F $(RTL_DIR)/builds/$$b.f --top lao_top; \
 	done
 
+lint-ifm:
+	@for u in $(IFM_UNITS); do \
+	  echo "lint lao_ifm_$$u"; \
+	  $(VERILATOR_LINT) $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) -F $(IFM_LIST) --top-module lao_ifm_$$u; \
+	  $(SLANG_LINT) -q -F $(IFM_LIST) --top lao_ifm_$$u; \
+	done
+	@for b in $(IFM_BUILDS); do \
+	  echo "lint build $$b"; \
+	  $(VERILATOR_LINT) $(LINT_WAIVERS) -F $(RTL_DIR)/ifm/builds/$$b.f --top-module lao_ifm_top; \
+	  $(SLANG_LINT) -q -F $(RTL_DIR)/ifm/builds/$$b.f --top lao_ifm_top; \
+	done
+
 check-units:
 	@if [ -n "$(strip $(MISSING_UNITS))" ]; then \
 	  echo "whole-design check not run, units without a file list: $(strip $(MISSING_UNITS))"; exit 1; \
 	fi
 
 # SYNTHESIS LINT
-elab: elab-units elab-top
+elab: elab-units elab-top elab-ifm
 
 elab-units:
 	@for u in $(UNITS); do \
@@ -129,6 +147,18 @@ elab-top: check-units
 	@for b in $(BUILDS); do \
 	  echo "elab build $$b"; \
 	  $(call elab_lint,$(BUILD)/elab/$$b,$(RTL_DIR)/builds/$$b.f,) > /dev/null || { cat $(BUILD)/elab/$$b/elab.log; exit 1; }; \
+	done
+
+elab-ifm:
+	@for u in $(IFM_UNITS); do \
+	  echo "elab lao_ifm_$$u"; \
+	  $(call elab_lint,$(BUILD)/elab/ifm_$$u,$(IFM_LIST),,lao_ifm_$$u) > /dev/null || \
+	    { cat $(BUILD)/elab/ifm_$$u/elab.log; exit 1; }; \
+	done
+	@for b in $(IFM_BUILDS); do \
+	  echo "elab build $$b"; \
+	  $(call elab_lint,$(BUILD)/elab/$$b,$(RTL_DIR)/ifm/builds/$$b.f,,lao_ifm_top) > /dev/null || \
+	    { cat $(BUILD)/elab/$$b/elab.log; exit 1; }; \
 	done
 
 # TEST SUMMARY
