@@ -1,0 +1,80 @@
+// Attaches the front end's checkers.
+bind lao_ifm_top lao_ifm_top_chk #(
+    .NUM_NOTCH(NUM_NOTCH),
+    .LOOKAHEAD(LOOKAHEAD)
+) u_top_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       (in_valid),
+    .in_strobe      (in_strobe),
+    .out_valid      (out_valid),
+    .out_i          (out_i),
+    .out_q          (out_q),
+    .out_strobe     (out_strobe),
+    .awvalid        (s_axil_awvalid),
+    .awready        (s_axil_awready),
+    .awaddr         (s_axil_awaddr),
+    .wvalid         (s_axil_wvalid),
+    .wready         (s_axil_wready),
+    .wdata          (s_axil_wdata),
+    .wstrb          (s_axil_wstrb),
+    .bvalid         (s_axil_bvalid),
+    .bready         (s_axil_bready),
+    .bresp          (s_axil_bresp),
+    .arvalid        (s_axil_arvalid),
+    .arready        (s_axil_arready),
+    .araddr         (s_axil_araddr),
+    .rvalid         (s_axil_rvalid),
+    .rready         (s_axil_rready),
+    .rdata          (s_axil_rdata),
+    .rresp          (s_axil_rresp),
+    .irq            (irq),
+    .apply_go       (apply_go),
+    .command_go     (command_go),
+    .apply_done     (apply_done),
+    .command_done   (command_done),
+    .apply_pending  (u_regs.apply_pending),
+    .command_pending(u_regs.command_pending),
+    .staged_cfg     (staged_cfg),
+    .staged_cmd     (staged_cmd),
+    .first_valid    (hop[0].valid),
+    .first_tags     (hop[0].tags),
+    .last_valid     (hop[NUM_NOTCH+1].valid),
+    .last_data      (hop[NUM_NOTCH+1].data),
+    .engaged        (engaged),
+    .zero_re        (zero_re),
+    .zero_im        (zero_im),
+    .sticky         (u_regs.sticky),
+    .irq_status     (u_regs.irq_status),
+    .overrun_count  (u_regs.overrun_count)
+);
+
+bind lao_ifm_in lao_ifm_in_chk u_in_chk (
+    .clk       (clk),
+    .rst_n_unit(unit_rst_n),
+    .valid     (s1_valid),
+    .apply     (s1_apply),
+    .staged    (staged_stat_shift),
+    .active    (stat_shift)
+);
+
+bind lao_ifm_out lao_ifm_out_chk u_out_chk (
+    .clk       (clk),
+    .rst_n_unit(unit_rst_n),
+    .valid     (up.valid),
+    .apply     (up.tags.apply),
+    .staged    (staged_cfg),
+    .active    (active)
+);
+
+bind lao_ifm_notch lao_ifm_cascade_chk u_cascade_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .up_valid    (up.valid),
+    .up_tags     (up.tags),
+    .up_engaged  (up.engaged),
+    .down_valid  (down.valid),
+    .down_tags   (down.tags),
+    .down_engaged(down.engaged),
+    .down_reset  (down.reset_down)
+);
