@@ -128,3 +128,4 @@ gate-sim-reduced:
 	@$(call sim_gates,$(SYN_BUILD)/gate-reduced,$(SYN_BUILD)/reduced/netlist.v $(GATE_MODELS) \
 	  $(ROOT)/dv/gate/tb_gate_top.sv +build=$(BLOCK_BUILD_reduced),tb_gate_top,1)
 	@grep -q '^PASS' $(SYN_BUILD)/gate-reduced/sim_1.log
+include $(SYN_ROOT)/ifm.mk
