@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <cstdlib>
 #include <deque>
 #include <vector>
 
@@ -79,6 +80,27 @@ class NotchStage {
   int32_t zero_re() const, zero_im() const;
   uint32_t zero_mag() const;
   uint32_t window_count() const;  // saturations counted in the open window
+
+  // Further state for unit testbenches. After a step whose sample ends a window, window_count
+  // still holds the completed count, and it restarts with the next step.
+  uint32_t power() const;
+  uint32_t engage_count() const;
+  Cplx state() const;
+  const NotchCfg& active() const;
+
+  // Loads the zero and the filter state directly. Only the model's own checks use it, because no
+  // zero inside the limit drives x1 into its clamp.
+  void load(const Cplx& zero, const Cplx& state);
+
+ private:
+  void clear_state();
+
+  int index_;
+  NotchCfg cfg_;
+  Cplx z_, x1p_, dz1_, dz2_;
+  uint32_t pw_ = 0, count_ = 0, sat_count_ = 0;
+  bool engaged_ = false, frozen_ = false, restart_count_ = false;
+  bool saturated_ = false, engage_event_ = false, disengage_event_ = false;
 };
 
 class Blanker {
@@ -88,6 +110,33 @@ class Blanker {
   // One sample in; returns the sample that leaves the delay line (fill samples are zero).
   Sample step(const Sample& in, const BlankCfg& staged);
   bool duty_event() const, duty_limited() const;
+
+  // Further state. The window counts behave like NotchStage::window_count, hits and pulses for
+  // the window of the entering sample, blanked and duty events for the window of the leaving one.
+  bool hit() const, blanked() const;
+  uint32_t floor() const, post_count() const;
+  uint32_t hits() const, pulses() const, blanked_count() const, duty_events() const;
+  uint32_t duty_count() const;
+  const BlankCfg& detect_cfg() const;
+  const BlankCfg& duty_cfg() const;
+  static uint32_t magnitude(const Cplx& x);
+
+ private:
+  struct Slot {
+    Sample sample;
+    bool blank = false;
+  };
+
+  int lookahead_;
+  std::vector<Slot> line_;
+  BlankCfg detect_, duty_;
+  uint32_t fl_ = 0, index_ = 0, post_cnt_ = 0, fill_ = 0;
+  uint64_t index_abs_ = 0;
+  uint32_t duty_pos_ = 0, duty_count_ = 0;
+  bool duty_seen_ = false, prev_hit_ = false;
+  uint32_t hits_ = 0, pulses_ = 0, blanked_count_ = 0, duty_events_ = 0;
+  bool restart_detect_ = false, restart_output_ = false;
+  bool duty_event_ = false, limited_ = false, hit_ = false, blanked_ = false;
 };
 
 class OutStage {
@@ -100,6 +149,16 @@ class OutStage {
     Tags tags;
   };
   Out step(const Sample& in, const OutCfg& staged);
+
+  // window counts, as for NotchStage::window_count
+  uint32_t clips() const;
+  uint32_t power() const;
+  const OutCfg& active() const;
+
+ private:
+  OutCfg cfg_;
+  uint32_t clips_ = 0, power_ = 0;
+  bool restart_ = false;
 };
 
 // Snapshot of one statistics window, as the SNAP_* registers show it.
@@ -122,10 +181,27 @@ class Front {
   const std::vector<Snapshot>& snapshots() const;
   struct Events {
     bool engage = false, disengage = false, duty = false, clip = false, saturation = false;
+    bool snapshot = false;
   };
   Events events() const;
   const NotchStage& stage(int k) const;
   bool duty_limited() const;
+
+  const Blanker& blanker() const;
+  const OutStage& out_stage() const;
+  int num_notch() const;
+  int lookahead() const;
+
+ private:
+  int num_notch_, lookahead_;
+  std::vector<NotchStage> stages_;
+  Blanker blanker_;
+  OutStage out_;
+  int stat_shift_ = 16, window_shift_ = 16;
+  uint32_t window_pos_ = 0, in_power_ = 0, seq_ = 0;
+  std::deque<Snapshot> pending_;
+  std::vector<Snapshot> snapshots_;
+  Events events_;
 };
 
 }  // namespace ifm
