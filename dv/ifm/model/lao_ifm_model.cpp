@@ -114,6 +114,7 @@ void NotchStage::clear_state() {
   dz2_ = Cplx();
   pw_ = 0;
   count_ = 0;
+  run_ = 0;
   engaged_ = false;
 }
 
@@ -171,7 +172,9 @@ Sample NotchStage::step(const Sample& in, const NotchCfg& staged, const StageCmd
 
   // power and pulse
   const uint64_t m = (uint64_t(int64_t(in.x.re) * in.x.re) + uint64_t(int64_t(in.x.im) * in.x.im)) >> 12;
-  const bool pulse = (pw_ >> 8) != 0 && m > ((uint64_t(pw_) >> 8) << cfg_.pulse_shift);
+  const bool over = (pw_ >> 8) != 0 && m > ((uint64_t(pw_) >> 8) << cfg_.pulse_shift);
+  run_ = over ? std::min<uint32_t>(run_ + 1, 1024) : 0;
+  const bool pulse = over && run_ < 1024;
 
   // engagement
   const int64_t zmag2 = int64_t(z_.re) * z_.re + int64_t(z_.im) * z_.im;
@@ -250,6 +253,7 @@ uint32_t NotchStage::zero_mag() const {
 uint32_t NotchStage::window_count() const { return sat_count_; }
 uint32_t NotchStage::power() const { return pw_; }
 uint32_t NotchStage::engage_count() const { return count_; }
+uint32_t NotchStage::pulse_run() const { return run_; }
 Cplx NotchStage::state() const { return x1p_; }
 const NotchCfg& NotchStage::active() const { return cfg_; }
 

@@ -85,6 +85,7 @@ class NotchStage {
   // still holds the completed count, and it restarts with the next step.
   uint32_t power() const;
   uint32_t engage_count() const;
+  uint32_t pulse_run() const;
   Cplx state() const;
   const NotchCfg& active() const;
 
@@ -98,7 +99,7 @@ class NotchStage {
   int index_;
   NotchCfg cfg_;
   Cplx z_, x1p_, dz1_, dz2_;
-  uint32_t pw_ = 0, count_ = 0, sat_count_ = 0;
+  uint32_t pw_ = 0, count_ = 0, run_ = 0, sat_count_ = 0;
   bool engaged_ = false, frozen_ = false, restart_count_ = false;
   bool saturated_ = false, engage_event_ = false, disengage_event_ = false;
 };

@@ -160,6 +160,30 @@ void check_output_saturation() {
   expect("x1 clamp: output", out.x.re, -32768);
 }
 
+// PULSE RUN LIMIT
+void check_pulse_run() {
+  const ifm::StageCmd none;
+  ifm::NotchStage stage(0);
+
+  // s0, x = (1024, 0): m = 2^20 >> 12 = 256, no pulse at pw = 0, pw = (256 << 8) >> 8 = 256.
+  stage.step(stream(1024, 0), ifm::NotchCfg(), none);
+  expect("run: pw after s0", stage.power(), 256);
+
+  // From s1 on x = (4096, 0): m = 4096 > (256 >> 8) << 4 = 16, over the level. Samples 1 to
+  // 1023 are pulses and leave pw at 256. On s1024 the run reaches 1024, the sample counts as
+  // signal and pw = 256 + ((4096 << 8) - 256) >> 8 = 256 + 4095 = 4351. s1025 is still over
+  // (4096 > 16 << 4 = 256) with the run held at 1024, so pw = 4351 + (1048576 - 4351) >> 8 =
+  // 4351 + 4079 = 8430.
+  for (int n = 1; n <= 1023; ++n) stage.step(stream(4096, 0), ifm::NotchCfg(), none);
+  expect("run: pw frozen through 1023 pulses", stage.power(), 256);
+  expect("run: run length", stage.pulse_run(), 1023);
+  stage.step(stream(4096, 0), ifm::NotchCfg(), none);
+  expect("run: pw follows on the 1024th", stage.power(), 4351);
+  stage.step(stream(4096, 0), ifm::NotchCfg(), none);
+  expect("run: pw follows after the limit", stage.power(), 8430);
+  expect("run: run held", stage.pulse_run(), 1024);
+}
+
 // BLANKING WINDOW
 void check_window() {
   const int lookahead = 16;
@@ -359,6 +383,7 @@ int main() {
   check_rounding();
   check_zero_limit();
   check_output_saturation();
+  check_pulse_run();
   check_window();
   check_duty();
   check_gain();
