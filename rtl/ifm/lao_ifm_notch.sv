@@ -89,6 +89,7 @@ module lao_ifm_notch
   logic signed [ZW-1:0]  z_re_q, z_im_q;
   logic signed [AW-1:0]  x1_re_q, x1_im_q;
   logic        [PWW-1:0] pw_q;
+  logic        [RUNW-1:0] run_q;  // samples in a row over the pulse level
   logic        [ECW-1:0] count_q;
   logic                  engaged_q;
   logic                  frozen_q;
@@ -216,13 +217,25 @@ module lao_ifm_notch
 
   logic signed [AW-1:0]  x1p_re, x1p_im;
   logic        [ESTW-1:0] est;
+  logic                  over_level;
+  logic        [RUNW-1:0] run_from;
   logic                  pulse;
   logic        [4:0]     lead_est;
 
   assign x1p_re = reset_s2 ? '0 : x1_re_q;
   assign x1p_im = reset_s2 ? '0 : x1_im_q;
   assign est    = ESTW'(pw_s2 >> 8);
-  assign pulse  = est != '0 && (ESTW + 15)'(m_s2) > ((ESTW + 15)'(est) << cfg_q.pulse_shift);
+  assign over_level = est != '0 && (ESTW + 15)'(m_s2) > ((ESTW + 15)'(est) << cfg_q.pulse_shift);
+  assign run_from   = reset_s2 ? '0 : run_q;
+  assign pulse      = over_level && run_from < RUNW'(PULSE_RUN - 1);
+
+  // A long run over the level stops counting as pulses, so that the estimate follows a step.
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) run_q <= '0;
+    else if (valid_q[2] && !over_level) run_q <= '0;
+    else if (valid_q[2] && run_from < RUNW'(PULSE_RUN)) run_q <= run_from + 1'b1;
+    else if (valid_q[2]) run_q <= run_from;
+  end
 
   // position of the highest set bit, by halves
   // Bit 0 of a half never changes the position, so each half below the first is taken without it.
