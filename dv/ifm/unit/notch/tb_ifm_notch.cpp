@@ -34,7 +34,7 @@ struct Expected {
 
 // Stimulus of one segment of the random test.
 struct Segment {
-  int kind = 0;  // 0 tone, 1 noise, 2 pulses, 3 full scale, 4 two tones, 5 silence
+  int kind = 0;  // 0 tone, 1 noise, 2 pulses, 3 full scale, 4 two tones, 5 silence, 6 power step
   double amplitude = 0, amplitude2 = 0, freq = 0, freq2 = 0, noise = 0;
   int flags = 0;  // 0 as stage 0 sees them, 1 slow toggles, 2 random
   int spacing = 0;  // 0 always 3, 1 random 3 to 6
@@ -169,6 +169,8 @@ class Bench {
                  {"engage events", engages_},
                  {"disengage events", disengages_},
                  {"saturated samples", saturations_},
+                 {"pulses", pulses_},
+                 {"pulse runs past the limit", pulse_limits_},
                  {"applies", applies_},
                  {"freeze commands", ops_[1]},
                  {"release commands", ops_[2]},
@@ -191,9 +193,11 @@ class Bench {
   }
 
   void summary(const char* test, uint32_t seed) const {
-    std::printf("%s seed %u: %ld outputs, %ld engage, %ld disengage, %ld saturated, %ld applies, commands %ld/%ld/%ld/%ld, seeds taken %ld refused %ld, %ld cascade "
+    std::printf("%s seed %u: %ld outputs, %ld engage, %ld disengage, %ld saturated, %ld pulses, %ld past "
+                "the run limit, %ld applies, commands %ld/%ld/%ld/%ld, seeds taken %ld refused %ld, %ld cascade "
                 "resets, %ld port resets, %ld windows, %ld quiet checks\n",
-                test, seed, outputs_, engages_, disengages_, saturations_, applies_,
+                test, seed, outputs_, engages_, disengages_, saturations_, pulses_, pulse_limits_,
+                applies_,
                 ops_[1], ops_[2], ops_[3], ops_[4], seeds_taken_, seeds_refused_,
                 cascade_resets_, resets_, windows_, quiet_checks_);
   }
@@ -279,7 +283,7 @@ class Bench {
   // STIMULUS
   Segment draw_segment() {
     Segment s;
-    s.kind = pick(0, 5);
+    s.kind = pick(0, 6);
     s.amplitude = std::exp(std::log(64.0) + uniform() * std::log(30000.0 / 64));
     s.amplitude2 = s.amplitude * (0.1 + 0.9 * uniform());
     s.freq = (uniform() - 0.5) * 2 * kPi;
@@ -291,6 +295,12 @@ class Bench {
     s.command_rate = uniform() < 0.3 ? 0.0 : uniform() < 0.5 ? 0.002 : 0.02;
     s.gap_rate = uniform() < 0.5 ? 0.0 : 0.01;
     s.length = pick(200, 3000);
+    if (s.kind == 6) {
+      // no reset of the stage during the run
+      s.length = pick(4200, 5000);
+      s.flags = 0;
+      s.apply_rate = s.command_rate = 0;
+    }
     return s;
   }
 
@@ -322,6 +332,15 @@ class Bench {
       case 5:
         re = im = 0;
         break;
+      case 6: {
+        // A loud tone after quiet noise, more than 2^15 in power, so the run passes 1,023
+        // samples under any PULSE_SHIFT. The quiet part is long enough for the estimate to fall
+        // from full scale.
+        std::normal_distribution<double> quiet(0.0, 64.0);
+        re = n < 3000 ? quiet(rng_) : 30000 * std::cos(seg.freq * n);
+        im = n < 3000 ? quiet(rng_) : 30000 * std::sin(seg.freq * n);
+        break;
+      }
       default:
         break;
     }
@@ -376,7 +395,6 @@ class Bench {
     in.tags = s.tags;
     in.engaged = s.engaged;
     in.reset_down = s.reset_down;
-    uint32_t count_before = model_.window_count();
     bool seed_here = s.tags.command && staged_cmd_.stage == kStage &&
                      staged_cmd_.op == ifm::Op::seed;
 
@@ -386,7 +404,7 @@ class Bench {
     e.disengage = model_.disengage_event();
     e.saturated = model_.saturated();
     e.window_end = s.tags.win_end;
-    e.hold = count_before + (e.saturated ? 1 : 0);
+    e.hold = model_.window_count();
     last_out_ = e.out;
 
     // coverage of the run
@@ -410,6 +428,8 @@ class Bench {
     if (e.engage) ++engages_;
     if (e.disengage) ++disengages_;
     if (e.saturated) ++saturations_;
+    if (model_.pulse_run() > 0 && model_.pulse_run() < 1024) ++pulses_;
+    if (model_.pulse_run() == 1024) ++pulse_limits_;
 
     top_->up_valid = 1;
     top_->up_re = static_cast<uint16_t>(s.x.re);
@@ -422,12 +442,13 @@ class Bench {
     expect_.push_back(e);
     tick();
     last_capture_ = edge_;
+    if (s.tags.apply || s.tags.command) last_tag_ = edge_;
     top_->up_valid = 0;
   }
 
   void idle_edge() {
     // Between tags the staged inputs may change at any time and must not reach the stage.
-    if (edge_ >= last_capture_ + 2 && uniform() < 0.05) {
+    if (edge_ >= last_tag_ + kLatency && uniform() < 0.05) {
       if (uniform() < 0.5) drive_cfg(draw_cfg());
       else drive_cmd(draw_cmd());
     }
@@ -518,12 +539,13 @@ class Bench {
   ifm::NotchCfg staged_cfg_;
   ifm::StageCmd staged_cmd_;
   ifm::Sample last_out_;
-  uint64_t edge_ = 0, last_capture_ = 0;
+  uint64_t edge_ = 0, last_capture_ = 0, last_tag_ = 0;
   bool checking_ = false;
   bool up_engaged_ = true;
   bool enabled_ = true;
   int errors_ = 0;
   long outputs_ = 0, engages_ = 0, disengages_ = 0, saturations_ = 0, applies_ = 0;
+  long pulses_ = 0, pulse_limits_ = 0;
   long ops_[5] = {0, 0, 0, 0, 0};
   long seeds_taken_ = 0, seeds_refused_ = 0, cascade_resets_ = 0, disabled_ = 0, windows_ = 0;
   long quiet_checks_ = 0, resets_ = 0;
