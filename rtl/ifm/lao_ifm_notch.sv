@@ -215,15 +215,12 @@ module lao_ifm_notch
     end
   end
 
-  logic signed [AW-1:0]  x1p_re, x1p_im;
   logic        [ESTW-1:0] est;
   logic                  over_level;
   logic        [RUNW-1:0] run_from;
   logic                  pulse;
   logic        [4:0]     lead_est;
 
-  assign x1p_re = reset_s2 ? '0 : x1_re_q;
-  assign x1p_im = reset_s2 ? '0 : x1_im_q;
   assign est    = ESTW'(pw_s2 >> 8);
   assign over_level = est != '0 && (ESTW + 15)'(m_s2) > ((ESTW + 15)'(est) << cfg_q.pulse_shift);
   assign run_from   = reset_s2 ? '0 : run_q;
@@ -269,12 +266,12 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      prod_rr_s3    <= PRODW'(zop_re_q) * PRODW'(x1p_re);
-      prod_ii_s3    <= PRODW'(zop_im_q) * PRODW'(x1p_im);
-      prod_ri_s3    <= PRODW'(zop_re_q) * PRODW'(x1p_im);
-      prod_ir_s3    <= PRODW'(zop_im_q) * PRODW'(x1p_re);
-      x1p_re_s3     <= x1p_re;
-      x1p_im_s3     <= x1p_im;
+      prod_rr_s3    <= PRODW'(zop_re_q) * PRODW'(x1_re_q);
+      prod_ii_s3    <= PRODW'(zop_im_q) * PRODW'(x1_im_q);
+      prod_ri_s3    <= PRODW'(zop_re_q) * PRODW'(x1_im_q);
+      prod_ir_s3    <= PRODW'(zop_im_q) * PRODW'(x1_re_q);
+      x1p_re_s3     <= x1_re_q;
+      x1p_im_s3     <= x1_im_q;
       zop_re_s3     <= zop_re_q;
       zop_im_s3     <= zop_im_q;
       pw_step_s3    <= $signed({1'b0, PWW'(m_s2) << 8}) - $signed({1'b0, pw_s2});
@@ -432,15 +429,27 @@ module lao_ifm_notch
     end
   end
 
+  // A reset sample clears the filter state at stage 1, before its product, and wins over the
+  // state of the sample before it, which no later sample reads. This keeps the reset off the
+  // multiplier inputs.
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
-      x1_re_q   <= '0;
-      x1_im_q   <= '0;
+      x1_re_q <= '0;
+      x1_im_q <= '0;
+    end else if (valid_q[1] && reset_s1) begin
+      x1_re_q <= '0;
+      x1_im_q <= '0;
+    end else if (valid_q[4]) begin
+      x1_re_q <= enabled_s4 ? x1_re : '0;
+      x1_im_q <= enabled_s4 ? x1_im : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
       engaged_q <= 1'b0;
       count_q   <= '0;
     end else if (valid_q[4]) begin
-      x1_re_q   <= enabled_s4 ? x1_re : '0;
-      x1_im_q   <= enabled_s4 ? x1_im : '0;
       engaged_q <= engaged_next;
       count_q   <= count_next;
     end
@@ -459,29 +468,33 @@ module lao_ifm_notch
 
   assign down.valid = valid_q[LAT_NOTCH-1];
 
+  // The window count follows the saturation event a cycle later, off the clamp path.
   logic [STATW-1:0] sat_count_q;
+  logic             win_end_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       engage_event    <= 1'b0;
       disengage_event <= 1'b0;
       sat_event       <= 1'b0;
+      win_end_q       <= 1'b0;
       sat_count_q     <= '0;
       sat_hold        <= '0;
     end else begin
       engage_event    <= valid_q[4] && engaged_next && (!engaged_q || reset_s4);
       disengage_event <= valid_q[4] && engaged_q && (reset_s4 || !engaged_next);
       sat_event       <= valid_q[4] && saturated;
-      if (valid_q[4] && tags_s4.win_end) begin
-        sat_hold    <= sat_count_q + STATW'(saturated);
+      win_end_q       <= valid_q[4] && tags_s4.win_end;
+      if (win_end_q) begin
+        sat_hold    <= sat_count_q + STATW'(sat_event);
         sat_count_q <= '0;
-      end else if (valid_q[4]) begin
-        sat_count_q <= sat_count_q + STATW'(saturated);
+      end else begin
+        sat_count_q <= sat_count_q + STATW'(sat_event);
       end
     end
   end
 
-  // STAGE 5 TO 7: GRADIENT
+  // STAGES 5 TO 7: GRADIENT
   // The update waits two samples before it reaches the zero, which gives the multiply, the sum and
   // the rounding a cycle each after the output.
   logic signed [XW-1:0]  y_re_s5, y_im_s5;
@@ -498,16 +511,35 @@ module lao_ifm_notch
     end
   end
 
-  logic signed [GPW-1:0] gprod_rr_s6, gprod_ii_s6, gprod_ir_s6, gprod_ri_s6;
+  // Each product is formed from two halves of x1p and summed with the other product of its part in
+  // the next cycle, because a full 16 x 28 multiply does not fit one cycle at the slow corner.
+  localparam int unsigned HALF = AW / 2;
+  localparam int unsigned HPW = XW + HALF + 1;
+
+  logic signed [HPW-1:0] gpart_s6 [8];  // rr, ii, ir, ri products of the low then the high halves
   logic                  adapt_s6, parity_s6;
   logic        [5:0]     grad_shift_s6;
 
+  function automatic logic signed [HPW-1:0] low_part(input logic signed [XW-1:0] y,
+                                                     input logic [HALF-1:0] x);
+    return HPW'(y) * HPW'($signed({1'b0, x}));
+  endfunction
+
+  function automatic logic signed [HPW-1:0] high_part(input logic signed [XW-1:0] y,
+                                                      input logic signed [AW-HALF-1:0] x);
+    return HPW'(y) * HPW'(x);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      gprod_rr_s6   <= GPW'(y_re_s5) * GPW'(x1p_re_s3);
-      gprod_ii_s6   <= GPW'(y_im_s5) * GPW'(x1p_im_s3);
-      gprod_ir_s6   <= GPW'(y_im_s5) * GPW'(x1p_re_s3);
-      gprod_ri_s6   <= GPW'(y_re_s5) * GPW'(x1p_im_s3);
+      gpart_s6[0]   <= low_part(y_re_s5, x1p_re_s3[HALF-1:0]);
+      gpart_s6[1]   <= low_part(y_im_s5, x1p_im_s3[HALF-1:0]);
+      gpart_s6[2]   <= low_part(y_im_s5, x1p_re_s3[HALF-1:0]);
+      gpart_s6[3]   <= low_part(y_re_s5, x1p_im_s3[HALF-1:0]);
+      gpart_s6[4]   <= high_part(y_re_s5, x1p_re_s3[AW-1:HALF]);
+      gpart_s6[5]   <= high_part(y_im_s5, x1p_im_s3[AW-1:HALF]);
+      gpart_s6[6]   <= high_part(y_im_s5, x1p_re_s3[AW-1:HALF]);
+      gpart_s6[7]   <= high_part(y_re_s5, x1p_im_s3[AW-1:HALF]);
       adapt_s6      <= adapt_s5;
       parity_s6     <= parity_s5;
       grad_shift_s6 <= grad_shift_s5;
@@ -520,8 +552,10 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      grad_re_s7    <= GSW'(gprod_rr_s6) + GSW'(gprod_ii_s6);
-      grad_im_s7    <= GSW'(gprod_ir_s6) - GSW'(gprod_ri_s6);
+      grad_re_s7    <= ((GSW'(gpart_s6[4]) + GSW'(gpart_s6[5])) <<< HALF)
+                       + GSW'(gpart_s6[0]) + GSW'(gpart_s6[1]);
+      grad_im_s7    <= ((GSW'(gpart_s6[6]) - GSW'(gpart_s6[7])) <<< HALF)
+                       + GSW'(gpart_s6[2]) - GSW'(gpart_s6[3]);
       adapt_s7      <= adapt_s6;
       parity_s7     <= parity_s6;
       grad_shift_s7 <= grad_shift_s6;

@@ -488,6 +488,11 @@ class Bench {
   }
 
   void check_outputs() {
+    // sat_hold takes the count of a window-end sample one edge after the sample leaves
+    if (hold_due_) {
+      hold_due_ = false;
+      if (top_->sat_hold != hold_) fail("sat_hold", hold_, long(top_->sat_hold));
+    }
     bool due = !expect_.empty() && expect_.front().due == edge_;
     if (!expect_.empty() && expect_.front().due < edge_) {
       fail("output edge", long(expect_.front().due), long(edge_));
@@ -519,7 +524,10 @@ class Bench {
     if (top_->disengage_event != e.disengage)
       fail("disengage event", e.disengage, top_->disengage_event);
     if (top_->sat_event != e.saturated) fail("saturation event", e.saturated, top_->sat_event);
-    if (e.window_end && top_->sat_hold != e.hold) fail("sat_hold", e.hold, long(top_->sat_hold));
+    if (e.window_end) {
+      hold_due_ = true;
+      hold_ = e.hold;
+    }
   }
 
   void check_live() {
@@ -541,6 +549,8 @@ class Bench {
   ifm::Sample last_out_;
   uint64_t edge_ = 0, last_capture_ = 0, last_tag_ = 0;
   bool checking_ = false;
+  bool hold_due_ = false;
+  uint32_t hold_ = 0;
   bool up_engaged_ = true;
   bool enabled_ = true;
   int errors_ = 0;
