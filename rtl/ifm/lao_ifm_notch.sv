@@ -27,9 +27,8 @@ module lao_ifm_notch
     output logic [15:0]          zero_mag  // squared magnitude, 2^-16 units
 );
 
-  localparam int unsigned DEPTH = 8;            // samples in flight, gradient included
-  localparam int unsigned PRODW = ZW + AW;      // filter product
-  localparam int unsigned SUMW = PRODW + 1;
+  localparam int unsigned DEPTH = 9;            // samples in flight, gradient included
+  localparam int unsigned SUMW = ZW + AW + 1;   // sum of two filter products
   localparam int unsigned PW_W = SUMW - ZF;     // p, and p shifted by the pole
   localparam int unsigned SQPW = 2 * ZW;        // square of a zero part
   localparam int unsigned SQW = SQPW + 1;       // squared magnitude of a zero
@@ -134,20 +133,23 @@ module lao_ifm_notch
 
   // SHARED SQUARER
   // It squares the staged seed in the first cycle of a sample and the zero in every other cycle.
-  // Samples are at least three cycles apart, so the seed never meets the zero of a sample.
+  // Samples are at least three cycles apart, so the seed never meets the zero of a sample. Its
+  // input is chosen a cycle ahead, into a register.
   logic signed [ZW-1:0]    zop_re_q, zop_im_q;  // zero used by the sample in the filter
-  logic signed [ZW-1:0]    sq_in_re, sq_in_im;
+  logic signed [ZW-1:0]    zop_re_next, zop_im_next;
+  logic signed [ZW-1:0]    sq_in_re_q, sq_in_im_q;
+  logic                    sq_in_seed_q;
   logic        [SQW-2:0]   sq_re_q, sq_im_q;
   logic                    sq_seed_q;
   logic        [SQW-1:0]   sq_sum;
 
-  assign sq_in_re = valid_q[0] ? staged_cmd.seed_re : zop_re_q;
-  assign sq_in_im = valid_q[0] ? staged_cmd.seed_im : zop_im_q;
-
   always_ff @(posedge clk) begin
-    sq_re_q   <= (SQW - 1)'(SQPW'(sq_in_re) * SQPW'(sq_in_re));
-    sq_im_q   <= (SQW - 1)'(SQPW'(sq_in_im) * SQPW'(sq_in_im));
-    sq_seed_q <= valid_q[0];
+    sq_in_re_q   <= up.valid ? staged_cmd.seed_re : zop_re_next;
+    sq_in_im_q   <= up.valid ? staged_cmd.seed_im : zop_im_next;
+    sq_in_seed_q <= up.valid;
+    sq_re_q      <= (SQW - 1)'(SQPW'(sq_in_re_q) * SQPW'(sq_in_re_q));
+    sq_im_q      <= (SQW - 1)'(SQPW'(sq_in_im_q) * SQPW'(sq_in_im_q));
+    sq_seed_q    <= sq_in_seed_q;
   end
 
   assign sq_sum = SQW'(sq_re_q) + SQW'(sq_im_q);
@@ -180,17 +182,22 @@ module lao_ifm_notch
   assign seed_taken = seed_s1 && sq_sum < ZLIM;
 
   // The zero operand follows the zero between samples, so that the squarer keeps zero_mag live.
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (valid_q[1] && seed_taken) begin
-      zop_re_q <= seed_re_s1;
-      zop_im_q <= seed_im_s1;
+      zop_re_next = seed_re_s1;
+      zop_im_next = seed_im_s1;
     end else if (valid_q[1] && reset_s1) begin
-      zop_re_q <= '0;
-      zop_im_q <= '0;
+      zop_re_next = '0;
+      zop_im_next = '0;
     end else begin
-      zop_re_q <= z_re_q;
-      zop_im_q <= z_im_q;
+      zop_re_next = z_re_q;
+      zop_im_next = z_im_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    zop_re_q <= zop_re_next;
+    zop_im_q <= zop_im_next;
   end
 
   // STAGE 2: FILTER PRODUCT, PULSE TEST
@@ -250,7 +257,22 @@ module lao_ifm_notch
     lead_est[0] = lead_est[1] ? h4[3] : h4[1];
   end
 
-  logic signed [PRODW-1:0] prod_rr_s3, prod_ii_s3, prod_ri_s3, prod_ir_s3;
+  // The zero multiplies two halves of x1, and the partial products are summed with the rounding
+  // in the next cycle, which keeps the recursion within three cycles.
+  localparam int unsigned HALF = AW / 2;
+  localparam int unsigned FPW = ZW + HALF + 1;
+
+  function automatic logic signed [FPW-1:0] zero_low(input logic signed [ZW-1:0] z,
+                                                     input logic [HALF-1:0] x);
+    return FPW'(z) * FPW'($signed({1'b0, x}));
+  endfunction
+
+  function automatic logic signed [FPW-1:0] zero_high(input logic signed [ZW-1:0] z,
+                                                      input logic signed [AW-HALF-1:0] x);
+    return FPW'(z) * FPW'(x);
+  endfunction
+
+  logic signed [FPW-1:0]   fpart_s3 [8];  // rr, ii, ri, ir of the low then the high halves
   logic signed [AW-1:0]    x1p_re_s3, x1p_im_s3;
   logic signed [ZW-1:0]    zop_re_s3, zop_im_s3;
   logic signed [PWW:0]     pw_step_s3;
@@ -266,10 +288,14 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      prod_rr_s3    <= PRODW'(zop_re_q) * PRODW'(x1_re_q);
-      prod_ii_s3    <= PRODW'(zop_im_q) * PRODW'(x1_im_q);
-      prod_ri_s3    <= PRODW'(zop_re_q) * PRODW'(x1_im_q);
-      prod_ir_s3    <= PRODW'(zop_im_q) * PRODW'(x1_re_q);
+      fpart_s3[0]   <= zero_low(zop_re_q, x1_re_q[HALF-1:0]);
+      fpart_s3[1]   <= zero_low(zop_im_q, x1_im_q[HALF-1:0]);
+      fpart_s3[2]   <= zero_low(zop_re_q, x1_im_q[HALF-1:0]);
+      fpart_s3[3]   <= zero_low(zop_im_q, x1_re_q[HALF-1:0]);
+      fpart_s3[4]   <= zero_high(zop_re_q, x1_re_q[AW-1:HALF]);
+      fpart_s3[5]   <= zero_high(zop_im_q, x1_im_q[AW-1:HALF]);
+      fpart_s3[6]   <= zero_high(zop_re_q, x1_im_q[AW-1:HALF]);
+      fpart_s3[7]   <= zero_high(zop_im_q, x1_re_q[AW-1:HALF]);
       x1p_re_s3     <= x1_re_q;
       x1p_im_s3     <= x1_im_q;
       zop_re_s3     <= zop_re_q;
@@ -300,8 +326,10 @@ module lao_ifm_notch
   logic        [15:0]     zz;
   logic signed [DZW-1:0]  dz_re, dz_im;
 
-  assign sum_re = SUMW'(prod_rr_s3) - SUMW'(prod_ii_s3) + HALF_P;
-  assign sum_im = SUMW'(prod_ri_s3) + SUMW'(prod_ir_s3) + HALF_P;
+  assign sum_re = ((SUMW'(fpart_s3[4]) - SUMW'(fpart_s3[5])) <<< HALF) + SUMW'(fpart_s3[0])
+                - SUMW'(fpart_s3[1]) + HALF_P;
+  assign sum_im = ((SUMW'(fpart_s3[6]) + SUMW'(fpart_s3[7])) <<< HALF) + SUMW'(fpart_s3[2])
+                + SUMW'(fpart_s3[3]) + HALF_P;
   assign over   = sq_sum >= ZLIM;
   assign zz     = (sq_sum >> 20) > SQW'(16'hFFFF) ? 16'hFFFF : 16'(sq_sum >> 20);
   assign dz_re  = (kill_s3 || kill_last_q) ? '0 : dz_re_q[parity_s3];
@@ -380,9 +408,9 @@ module lao_ifm_notch
     return v > (PW_W + 2)'(Y_MAX) || v < (PW_W + 2)'(Y_MIN);
   endfunction
 
+  // Every candidate of y is saturated before x1 picks one, to keep the clamp off the sum.
   always_comb begin
-    logic signed [PW_W+1:0] y_low_re, y_low_im, y_high_re, y_high_im, y_open_re, y_open_im;
-    logic signed [PW_W+1:0] y_pick_re, y_pick_im;
+    logic signed [PW_W+1:0] open_re, open_im, high_re, high_im, low_re, low_im;
 
     x1_full_re = (AW + 6)'(x_s4.re) + (AW + 6)'(p_re_s4) - (AW + 6)'(pp_re_s4);
     x1_full_im = (AW + 6)'(x_s4.im) + (AW + 6)'(p_im_s4) - (AW + 6)'(pp_im_s4);
@@ -391,19 +419,34 @@ module lao_ifm_notch
     x1_re      = sat_x1_re ? (x1_full_re[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_re);
     x1_im      = sat_x1_im ? (x1_full_im[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_im);
 
-    y_open_re  = (PW_W + 2)'(x_s4.re) - (PW_W + 2)'(pp_re_s4);
-    y_open_im  = (PW_W + 2)'(x_s4.im) - (PW_W + 2)'(pp_im_s4);
-    y_high_re  = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_re_s4);
-    y_high_im  = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_im_s4);
-    y_low_re   = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_re_s4);
-    y_low_im   = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_im_s4);
-    y_pick_re  = !sat_x1_re ? y_open_re : x1_full_re[AW+5] ? y_low_re : y_high_re;
-    y_pick_im  = !sat_x1_im ? y_open_im : x1_full_im[AW+5] ? y_low_im : y_high_im;
-    y_re       = sat_y(y_pick_re);
-    y_im       = sat_y(y_pick_im);
-    sat_y_re   = y_clamps(y_pick_re);
-    sat_y_im   = y_clamps(y_pick_im);
-    saturated  = sat_x1_re || sat_x1_im || sat_y_re || sat_y_im;
+    open_re    = (PW_W + 2)'(x_s4.re) - (PW_W + 2)'(pp_re_s4);
+    open_im    = (PW_W + 2)'(x_s4.im) - (PW_W + 2)'(pp_im_s4);
+    high_re    = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_re_s4);
+    high_im    = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_im_s4);
+    low_re     = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_re_s4);
+    low_im     = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_im_s4);
+
+    if (!sat_x1_re) begin
+      y_re     = sat_y(open_re);
+      sat_y_re = y_clamps(open_re);
+    end else if (x1_full_re[AW+5]) begin
+      y_re     = sat_y(low_re);
+      sat_y_re = y_clamps(low_re);
+    end else begin
+      y_re     = sat_y(high_re);
+      sat_y_re = y_clamps(high_re);
+    end
+    if (!sat_x1_im) begin
+      y_im     = sat_y(open_im);
+      sat_y_im = y_clamps(open_im);
+    end else if (x1_full_im[AW+5]) begin
+      y_im     = sat_y(low_im);
+      sat_y_im = y_clamps(low_im);
+    end else begin
+      y_im     = sat_y(high_im);
+      sat_y_im = y_clamps(high_im);
+    end
+    saturated = sat_x1_re || sat_x1_im || sat_y_re || sat_y_im;
   end
 
   logic           engaged_from, engaged_next;
@@ -494,7 +537,7 @@ module lao_ifm_notch
     end
   end
 
-  // STAGES 5 TO 7: GRADIENT
+  // STAGES 5 TO 8: GRADIENT
   // The update waits two samples before it reaches the zero, which gives the multiply, the sum and
   // the rounding a cycle each after the output.
   logic signed [XW-1:0]  y_re_s5, y_im_s5;
@@ -511,9 +554,9 @@ module lao_ifm_notch
     end
   end
 
-  // Each product is formed from two halves of x1p and summed with the other product of its part in
-  // the next cycle, because a full 16 x 28 multiply does not fit one cycle at the slow corner.
-  localparam int unsigned HALF = AW / 2;
+  // Each product is formed from two halves of x1p, the halves are summed a cycle later and joined in
+  // the cycle after, because a full 16 x 28 multiply does not fit one cycle at the slow corner. The
+  // update is written nine edges after its sample, in time for the zero of the sample after next.
   localparam int unsigned HPW = XW + HALF + 1;
 
   logic signed [HPW-1:0] gpart_s6 [8];  // rr, ii, ir, ri products of the low then the high halves
@@ -546,19 +589,33 @@ module lao_ifm_notch
     end
   end
 
-  logic signed [GSW-1:0] grad_re_s7, grad_im_s7;
+  logic signed [GSW-1:0] high_re_s7, high_im_s7, low_re_s7, low_im_s7;
   logic                  adapt_s7, parity_s7;
   logic        [5:0]     grad_shift_s7;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      grad_re_s7    <= ((GSW'(gpart_s6[4]) + GSW'(gpart_s6[5])) <<< HALF)
-                       + GSW'(gpart_s6[0]) + GSW'(gpart_s6[1]);
-      grad_im_s7    <= ((GSW'(gpart_s6[6]) - GSW'(gpart_s6[7])) <<< HALF)
-                       + GSW'(gpart_s6[2]) - GSW'(gpart_s6[3]);
+      high_re_s7    <= GSW'(gpart_s6[4]) + GSW'(gpart_s6[5]);
+      high_im_s7    <= GSW'(gpart_s6[6]) - GSW'(gpart_s6[7]);
+      low_re_s7     <= GSW'(gpart_s6[0]) + GSW'(gpart_s6[1]);
+      low_im_s7     <= GSW'(gpart_s6[2]) - GSW'(gpart_s6[3]);
       adapt_s7      <= adapt_s6;
       parity_s7     <= parity_s6;
       grad_shift_s7 <= grad_shift_s6;
+    end
+  end
+
+  logic signed [GSW-1:0] grad_re_s8, grad_im_s8;
+  logic                  adapt_s8, parity_s8;
+  logic        [5:0]     grad_shift_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      grad_re_s8    <= (high_re_s7 <<< HALF) + low_re_s7;
+      grad_im_s8    <= (high_im_s7 <<< HALF) + low_im_s7;
+      adapt_s8      <= adapt_s7;
+      parity_s8     <= parity_s7;
+      grad_shift_s8 <= grad_shift_s7;
     end
   end
 
@@ -584,9 +641,9 @@ module lao_ifm_notch
       dz_im_q[0] <= '0;
       dz_re_q[1] <= '0;
       dz_im_q[1] <= '0;
-    end else if (valid_q[7]) begin
-      dz_re_q[parity_s7] <= adapt_s7 ? grad_step(grad_re_s7, grad_shift_s7) : '0;
-      dz_im_q[parity_s7] <= adapt_s7 ? grad_step(grad_im_s7, grad_shift_s7) : '0;
+    end else if (valid_q[8]) begin
+      dz_re_q[parity_s8] <= adapt_s8 ? grad_step(grad_re_s8, grad_shift_s8) : '0;
+      dz_im_q[parity_s8] <= adapt_s8 ? grad_step(grad_im_s8, grad_shift_s8) : '0;
     end
   end
 
