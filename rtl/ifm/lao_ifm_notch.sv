@@ -43,8 +43,6 @@ module lao_ifm_notch
   localparam logic signed [SUMW-1:0] HALF_P = SUMW'(64'd1 << (ZF - 1));
   localparam logic signed [AW:0] X1_MAX = (AW + 1)'((64'd1 << (AW - 1)) - 1);
   localparam logic signed [AW:0] X1_MIN = -(AW + 1)'(64'd1 << (AW - 1));
-  localparam logic signed [XW+1:0] Y_MAX = (XW + 2)'((64'd1 << (XW - 1)) - 1);
-  localparam logic signed [XW+1:0] Y_MIN = -(XW + 2)'(64'd1 << (XW - 1));
 
   // Only the stages field of the reset settings depends on the build, and a stage instantiated at
   // all is below NUM_NOTCH, so the largest build gives the same enable.
@@ -257,22 +255,18 @@ module lao_ifm_notch
     lead_est[0] = lead_est[1] ? h4[3] : h4[1];
   end
 
-  // The zero multiplies two halves of x1, and the partial products are summed with the rounding
-  // in the next cycle, which keeps the recursion within three cycles.
-  localparam int unsigned HALF = AW / 2;
-  localparam int unsigned FPW = ZW + HALF + 1;
+  // The zero multiplies four quarters of x1, and the partial products are summed with the rounding
+  // in the next cycle, which keeps the recursion within three cycles. Synthesis builds every adder as
+  // a ripple chain, so short products and a carry-save sum are faster than one wide product.
+  localparam int unsigned QW = AW / 4;
+  localparam int unsigned FPW = ZW + QW + 1;
 
-  function automatic logic signed [FPW-1:0] zero_low(input logic signed [ZW-1:0] z,
-                                                     input logic [HALF-1:0] x);
-    return FPW'(z) * FPW'($signed({1'b0, x}));
+  function automatic logic signed [FPW-1:0] zero_part(input logic signed [ZW-1:0] z,
+                                                      input logic [QW-1:0] x, input logic top);
+    return FPW'(z) * FPW'($signed({top && x[QW-1], x}));
   endfunction
 
-  function automatic logic signed [FPW-1:0] zero_high(input logic signed [ZW-1:0] z,
-                                                      input logic signed [AW-HALF-1:0] x);
-    return FPW'(z) * FPW'(x);
-  endfunction
-
-  logic signed [FPW-1:0]   fpart_s3 [8];  // rr, ii, ri, ir of the low then the high halves
+  logic signed [FPW-1:0]   fpart_s3 [16];  // rr, ii, ri, ir of each quarter, lowest first
   logic signed [AW-1:0]    x1p_re_s3, x1p_im_s3;
   logic signed [ZW-1:0]    zop_re_s3, zop_im_s3;
   logic signed [PWW:0]     pw_step_s3;
@@ -288,14 +282,12 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      fpart_s3[0]   <= zero_low(zop_re_q, x1_re_q[HALF-1:0]);
-      fpart_s3[1]   <= zero_low(zop_im_q, x1_im_q[HALF-1:0]);
-      fpart_s3[2]   <= zero_low(zop_re_q, x1_im_q[HALF-1:0]);
-      fpart_s3[3]   <= zero_low(zop_im_q, x1_re_q[HALF-1:0]);
-      fpart_s3[4]   <= zero_high(zop_re_q, x1_re_q[AW-1:HALF]);
-      fpart_s3[5]   <= zero_high(zop_im_q, x1_im_q[AW-1:HALF]);
-      fpart_s3[6]   <= zero_high(zop_re_q, x1_im_q[AW-1:HALF]);
-      fpart_s3[7]   <= zero_high(zop_im_q, x1_re_q[AW-1:HALF]);
+      for (int q = 0; q < 4; q++) begin
+        fpart_s3[4*q]   <= zero_part(zop_re_q, x1_re_q[QW*q+:QW], q == 3);
+        fpart_s3[4*q+1] <= zero_part(zop_im_q, x1_im_q[QW*q+:QW], q == 3);
+        fpart_s3[4*q+2] <= zero_part(zop_re_q, x1_im_q[QW*q+:QW], q == 3);
+        fpart_s3[4*q+3] <= zero_part(zop_im_q, x1_re_q[QW*q+:QW], q == 3);
+      end
       x1p_re_s3     <= x1_re_q;
       x1p_im_s3     <= x1_im_q;
       zop_re_s3     <= zop_re_q;
@@ -321,15 +313,59 @@ module lao_ifm_notch
   end
 
   // STAGE 3: ROUNDED PRODUCT, ZERO AND POWER UPDATE
-  logic signed [SUMW-1:0] sum_re, sum_im;
+  typedef logic [SUMW-1:0] sum_word_t;
+
+  function automatic sum_word_t add_wide(input sum_word_t a, input sum_word_t b);
+    localparam int unsigned LOW = SUMW / 2;
+    logic [LOW:0]        low;
+    logic [SUMW-LOW-1:0] high, high_carry;
+    low        = (LOW + 1)'(a[LOW-1:0]) + (LOW + 1)'(b[LOW-1:0]);
+    high       = a[SUMW-1:LOW] + b[SUMW-1:LOW];
+    high_carry = a[SUMW-1:LOW] + b[SUMW-1:LOW] + 1'b1;
+    return {low[LOW] ? high_carry : high, low[LOW-1:0]};
+  endfunction
+
+  // 9 to 6 to 4 to 3 to 2 words, then the add
+  function automatic sum_word_t carry_save_sum(input sum_word_t terms[9]);
+    sum_word_t w[15];
+    for (int i = 0; i < 9; i++) w[i] = terms[i];
+    w[9]  = w[0] ^ w[1] ^ w[2];
+    w[10] = ((w[0] & w[1]) | (w[0] & w[2]) | (w[1] & w[2])) << 1;
+    w[11] = w[3] ^ w[4] ^ w[5];
+    w[12] = ((w[3] & w[4]) | (w[3] & w[5]) | (w[4] & w[5])) << 1;
+    w[13] = w[6] ^ w[7] ^ w[8];
+    w[14] = ((w[6] & w[7]) | (w[6] & w[8]) | (w[7] & w[8])) << 1;
+    w[0]  = w[9] ^ w[10] ^ w[11];
+    w[1]  = ((w[9] & w[10]) | (w[9] & w[11]) | (w[10] & w[11])) << 1;
+    w[2]  = w[12] ^ w[13] ^ w[14];
+    w[3]  = ((w[12] & w[13]) | (w[12] & w[14]) | (w[13] & w[14])) << 1;
+    w[4]  = w[0] ^ w[1] ^ w[2];
+    w[5]  = ((w[0] & w[1]) | (w[0] & w[2]) | (w[1] & w[2])) << 1;
+    w[6]  = w[4] ^ w[5] ^ w[3];
+    w[7]  = ((w[4] & w[5]) | (w[4] & w[3]) | (w[5] & w[3])) << 1;
+    return add_wide(w[6], w[7]);
+  endfunction
+
+  sum_word_t              sum_re, sum_im;
   logic                   over;
   logic        [15:0]     zz;
   logic signed [DZW-1:0]  dz_re, dz_im;
 
-  assign sum_re = ((SUMW'(fpart_s3[4]) - SUMW'(fpart_s3[5])) <<< HALF) + SUMW'(fpart_s3[0])
-                - SUMW'(fpart_s3[1]) + HALF_P;
-  assign sum_im = ((SUMW'(fpart_s3[6]) + SUMW'(fpart_s3[7])) <<< HALF) + SUMW'(fpart_s3[2])
-                + SUMW'(fpart_s3[3]) + HALF_P;
+  // Nine words a part in carry-save form, then one carry-select add. A subtracted product enters
+  // inverted, and its one goes into the rounding constant.
+  always_comb begin
+    sum_word_t terms_re[9], terms_im[9];
+    for (int q = 0; q < 4; q++) begin
+      terms_re[2*q]   = SUMW'(fpart_s3[4*q]) << (QW * q);
+      terms_re[2*q+1] = ~(SUMW'(fpart_s3[4*q+1]) << (QW * q));
+      terms_im[2*q]   = SUMW'(fpart_s3[4*q+2]) << (QW * q);
+      terms_im[2*q+1] = SUMW'(fpart_s3[4*q+3]) << (QW * q);
+    end
+    terms_re[8] = HALF_P + SUMW'(4);
+    terms_im[8] = HALF_P;
+    sum_re      = carry_save_sum(terms_re);
+    sum_im      = carry_save_sum(terms_im);
+  end
   assign over   = sq_sum >= ZLIM;
   assign zz     = (sq_sum >> 20) > SQW'(16'hFFFF) ? 16'hFFFF : 16'(sq_sum >> 20);
   assign dz_re  = (kill_s3 || kill_last_q) ? '0 : dz_re_q[parity_s3];
@@ -372,10 +408,10 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      p_re_s4       <= PW_W'(sum_re >>> ZF);
-      p_im_s4       <= PW_W'(sum_im >>> ZF);
-      pp_re_s4      <= PW_W'(sum_re >>> (ZF + 32'(pole_shift_s3)));
-      pp_im_s4      <= PW_W'(sum_im >>> (ZF + 32'(pole_shift_s3)));
+      p_re_s4       <= PW_W'($signed(sum_re) >>> ZF);
+      p_im_s4       <= PW_W'($signed(sum_im) >>> ZF);
+      pp_re_s4      <= PW_W'($signed(sum_re) >>> (ZF + 32'(pole_shift_s3)));
+      pp_im_s4      <= PW_W'($signed(sum_im) >>> (ZF + 32'(pole_shift_s3)));
       on_s4         <= zz >= on_thr_s3;
       off_s4        <= zz < off_thr_s3;
       pulse_s4      <= pulse_s3;
@@ -392,60 +428,72 @@ module lao_ifm_notch
 
   // STAGE 4: FILTER STATE, OUTPUT, ENGAGEMENT
   // y is formed from x and the rounded product alongside x1, because x1 - p equals x - (p >> r)
-  // unless x1 saturates, and then y follows from the bound that x1 took.
-  logic signed [AW+5:0] x1_full_re, x1_full_im;
-  logic signed [AW-1:0] x1_re, x1_im;
-  logic signed [XW-1:0] y_re, y_im;
-  logic                 sat_x1_re, sat_x1_im, sat_y_re, sat_y_im, saturated;
+  // unless x1 saturates, and then y follows from the bound that x1 took. Every sum is a carry-select
+  // add and every clamp a test of the upper bits, to keep ripple chains short.
+  localparam int unsigned YW = AW + 6;
+  typedef logic [YW-1:0] out_word_t;
 
-  function automatic logic signed [XW-1:0] sat_y(input logic signed [PW_W+1:0] v);
-    if (v > (PW_W + 2)'(Y_MAX)) return XW'(Y_MAX);
-    if (v < (PW_W + 2)'(Y_MIN)) return XW'(Y_MIN);
-    return XW'(v);
+  function automatic out_word_t add_narrow(input out_word_t a, input out_word_t b);
+    localparam int unsigned LOW = YW / 2;
+    logic [LOW:0]      low;
+    logic [YW-LOW-1:0] high, high_carry;
+    low        = (LOW + 1)'(a[LOW-1:0]) + (LOW + 1)'(b[LOW-1:0]);
+    high       = a[YW-1:LOW] + b[YW-1:LOW];
+    high_carry = a[YW-1:LOW] + b[YW-1:LOW] + 1'b1;
+    return {low[LOW] ? high_carry : high, low[LOW-1:0]};
   endfunction
 
-  function automatic logic y_clamps(input logic signed [PW_W+1:0] v);
-    return v > (PW_W + 2)'(Y_MAX) || v < (PW_W + 2)'(Y_MIN);
+  function automatic out_word_t sub_narrow(input out_word_t a, input out_word_t b);
+    localparam int unsigned LOW = YW / 2;
+    logic [LOW:0]      low;
+    logic [YW-LOW-1:0] high, high_borrow;
+    low         = (LOW + 1)'(a[LOW-1:0]) - (LOW + 1)'(b[LOW-1:0]);
+    high        = a[YW-1:LOW] - b[YW-1:LOW];
+    high_borrow = a[YW-1:LOW] + ~b[YW-1:LOW];
+    return {low[LOW] ? high_borrow : high, low[LOW-1:0]};
   endfunction
 
-  // Every candidate of y is saturated before x1 picks one, to keep the clamp off the sum.
+  // {clamped, y}
+  function automatic logic [XW:0] clamp_y(input out_word_t v);
+    if (&v[YW-1:XW-1] || ~|v[YW-1:XW-1]) return {1'b0, v[XW-1:0]};
+    return {1'b1, v[YW-1], {(XW - 1){!v[YW-1]}}};
+  endfunction
+
+  logic [AW-1:0]  x1_re, x1_im;
+  logic [XW-1:0]  y_re, y_im;
+  logic           sat_x1_re, sat_x1_im, sat_y_re, sat_y_im, saturated;
+
   always_comb begin
-    logic signed [PW_W+1:0] open_re, open_im, high_re, high_im, low_re, low_im;
+    out_word_t x_re, x_im, p_re, p_im, pp_re, pp_im;
+    out_word_t full_re, full_im;
+    logic [XW:0] open_re, open_im, high_re, high_im, low_re, low_im;
 
-    x1_full_re = (AW + 6)'(x_s4.re) + (AW + 6)'(p_re_s4) - (AW + 6)'(pp_re_s4);
-    x1_full_im = (AW + 6)'(x_s4.im) + (AW + 6)'(p_im_s4) - (AW + 6)'(pp_im_s4);
-    sat_x1_re  = x1_full_re > (AW + 6)'(X1_MAX) || x1_full_re < (AW + 6)'(X1_MIN);
-    sat_x1_im  = x1_full_im > (AW + 6)'(X1_MAX) || x1_full_im < (AW + 6)'(X1_MIN);
-    x1_re      = sat_x1_re ? (x1_full_re[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_re);
-    x1_im      = sat_x1_im ? (x1_full_im[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_im);
+    x_re    = YW'(x_s4.re);
+    x_im    = YW'(x_s4.im);
+    p_re    = YW'(p_re_s4);
+    p_im    = YW'(p_im_s4);
+    pp_re   = YW'(pp_re_s4);
+    pp_im   = YW'(pp_im_s4);
 
-    open_re    = (PW_W + 2)'(x_s4.re) - (PW_W + 2)'(pp_re_s4);
-    open_im    = (PW_W + 2)'(x_s4.im) - (PW_W + 2)'(pp_im_s4);
-    high_re    = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_re_s4);
-    high_im    = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_im_s4);
-    low_re     = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_re_s4);
-    low_im     = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_im_s4);
+    // x + p - pp as x + p + ~pp + 1, with the one in the free carry bit
+    full_re = add_narrow(x_re ^ p_re ^ ~pp_re,
+                         {((x_re & p_re) | (x_re & ~pp_re) | (p_re & ~pp_re)) << 1} | YW'(1));
+    full_im = add_narrow(x_im ^ p_im ^ ~pp_im,
+                         {((x_im & p_im) | (x_im & ~pp_im) | (p_im & ~pp_im)) << 1} | YW'(1));
+    sat_x1_re = !(&full_re[YW-1:AW-1] || ~|full_re[YW-1:AW-1]);
+    sat_x1_im = !(&full_im[YW-1:AW-1] || ~|full_im[YW-1:AW-1]);
+    x1_re   = sat_x1_re ? {full_re[YW-1], {(AW - 1){!full_re[YW-1]}}} : full_re[AW-1:0];
+    x1_im   = sat_x1_im ? {full_im[YW-1], {(AW - 1){!full_im[YW-1]}}} : full_im[AW-1:0];
 
-    if (!sat_x1_re) begin
-      y_re     = sat_y(open_re);
-      sat_y_re = y_clamps(open_re);
-    end else if (x1_full_re[AW+5]) begin
-      y_re     = sat_y(low_re);
-      sat_y_re = y_clamps(low_re);
-    end else begin
-      y_re     = sat_y(high_re);
-      sat_y_re = y_clamps(high_re);
-    end
-    if (!sat_x1_im) begin
-      y_im     = sat_y(open_im);
-      sat_y_im = y_clamps(open_im);
-    end else if (x1_full_im[AW+5]) begin
-      y_im     = sat_y(low_im);
-      sat_y_im = y_clamps(low_im);
-    end else begin
-      y_im     = sat_y(high_im);
-      sat_y_im = y_clamps(high_im);
-    end
+    open_re = clamp_y(sub_narrow(x_re, pp_re));
+    open_im = clamp_y(sub_narrow(x_im, pp_im));
+    high_re = clamp_y(sub_narrow(YW'(X1_MAX), p_re));
+    high_im = clamp_y(sub_narrow(YW'(X1_MAX), p_im));
+    low_re  = clamp_y(sub_narrow(YW'(X1_MIN), p_re));
+    low_im  = clamp_y(sub_narrow(YW'(X1_MIN), p_im));
+
+    {sat_y_re, y_re} = !sat_x1_re ? open_re : full_re[YW-1] ? low_re : high_re;
+    {sat_y_im, y_im} = !sat_x1_im ? open_im : full_im[YW-1] ? low_im : high_im;
     saturated = sat_x1_re || sat_x1_im || sat_y_re || sat_y_im;
   end
 
@@ -557,6 +605,7 @@ module lao_ifm_notch
   // Each product is formed from two halves of x1p, the halves are summed a cycle later and joined in
   // the cycle after, because a full 16 x 28 multiply does not fit one cycle at the slow corner. The
   // update is written nine edges after its sample, in time for the zero of the sample after next.
+  localparam int unsigned HALF = AW / 2;
   localparam int unsigned HPW = XW + HALF + 1;
 
   logic signed [HPW-1:0] gpart_s6 [8];  // rr, ii, ir, ri products of the low then the high halves
