@@ -283,7 +283,9 @@ module lao_ifm_regs
 
   // APPLY AND STAGE COMMAND
   // Both are decided at acceptance, so the pending bits read set from the next edge and the tag can
-  // reach the input stage in time for a sample three edges later.
+  // reach the input stage in time for a sample three edges later. The staged copies are taken one
+  // cycle later from the registered write, which keeps the wide enables off the port paths. No
+  // shadow write lands in that cycle, because writes are accepted one at a time.
   logic                       apply_pending;
   logic                       command_pending;
   logic                       whole;
@@ -318,18 +320,14 @@ module lao_ifm_regs
     end else begin
       apply_go   <= apply_take;
       command_go <= command_take;
-      if (apply_take) begin
-        apply_pending <= 1'b1;
-        staged_cfg    <= shadow_cfg;
-      end else if (apply_done) begin
-        apply_pending <= 1'b0;
-      end
-      if (command_take) begin
-        command_pending <= 1'b1;
-        staged_cmd      <= '{stage: cmd_stage, op: cmd_op_e'(cmd_op),
-                             seed_re: shadow[S_SEED_RE][ZW-1:0], seed_im: shadow[S_SEED_IM][ZW-1:0]};
-      end else if (command_done) begin
-        command_pending <= 1'b0;
+      if (apply_take) apply_pending <= 1'b1;
+      else if (apply_done) apply_pending <= 1'b0;
+      if (command_take) command_pending <= 1'b1;
+      else if (command_done) command_pending <= 1'b0;
+      if (apply_go) staged_cfg <= shadow_cfg;
+      if (command_go) begin
+        staged_cmd <= '{stage: write_data[1:0], op: cmd_op_e'(write_data[6:4]),
+                        seed_re: shadow[S_SEED_RE][ZW-1:0], seed_im: shadow[S_SEED_IM][ZW-1:0]};
       end
     end
   end
@@ -561,7 +559,9 @@ module lao_ifm_regs
         for (int k = 0; k < NUM_NOTCH; k++) begin
           if (read_word_addr == A_SNAP_SAT + 10'(k)) read_value = snap_sat[k];
           if (read_word_addr == A_STAGE + 10'(4 * k)) read_value = 32'(signed'(zero_re[k]));
-          if (read_word_addr == A_STAGE + 10'(4 * k + 1)) read_value = 32'(signed'(z_im_capture[k]));
+          if (read_word_addr == A_STAGE + 10'(4 * k + 1)) begin
+            read_value = 32'(signed'(z_im_capture[k]));
+          end
           if (read_word_addr == A_STAGE + 10'(4 * k + 2)) begin
             read_value = {zero_mag[k], 14'h0, frozen[k], engaged[k]};
           end
