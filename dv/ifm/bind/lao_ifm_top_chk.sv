@@ -1,4 +1,4 @@
-// Assertions on the front end's ports: stream, mark, fill, overrun, apply tags, registers and reset.
+// Assertions at the front end's ports: stream, mark, fill, overrun, tags, registers and reset.
 module lao_ifm_top_chk
   import lao_ifm_pkg::*;
 #(
@@ -134,36 +134,58 @@ module lao_ifm_top_chk
   assign mark_leaves = taken && mark_line[LOOKAHEAD-1];
   assign fill_leaves = taken && fill < LOOKAHEAD;
 
+  // HISTORY
+  // Bit n of each history holds the reference of n + 1 edges ago. The histories are flops because
+  // $past of a net that depends on flops of the same edge is read after their update by one of the
+  // simulators.
+  logic [LATENCY-1:0] taken_hist;
+  logic [LATENCY-1:0] mark_leaves_hist;
+  logic [LATENCY-1:0] fill_leaves_hist;
+  logic [ LAT_IN-1:0] mark_hist;
+  logic [ LAT_IN-1:0] apply_hist;
+  logic [ LAT_IN-1:0] command_hist;
+  logic [        2:0] alive_hist;
+
+  always_ff @(posedge clk) begin
+    taken_hist       <= {taken_hist[LATENCY-2:0], taken};
+    mark_leaves_hist <= {mark_leaves_hist[LATENCY-2:0], mark_leaves};
+    fill_leaves_hist <= {fill_leaves_hist[LATENCY-2:0], fill_leaves};
+    mark_hist        <= {mark_hist[LAT_IN-2:0], mark};
+    apply_hist       <= {apply_hist[LAT_IN-2:0], taken && apply_armed};
+    command_hist     <= {command_hist[LAT_IN-2:0], taken && command_armed};
+    alive_hist       <= {alive_hist[1:0], alive};
+  end
+
   // STREAM
   a_out_one_per_input :
-  assert property (@(posedge clk) live > LATENCY |-> out_valid == $past(taken, LATENCY));
+  assert property (@(posedge clk) live > LATENCY |-> out_valid == taken_hist[LATENCY-1]);
 
   a_out_quiet_after_reset :
   assert property (@(posedge clk) live > 0 && live <= LATENCY |-> !out_valid && !out_strobe);
 
   a_first_hop_per_input :
-  assert property (@(posedge clk) live > LAT_IN |-> first_valid == $past(taken, LAT_IN));
+  assert property (@(posedge clk) live > LAT_IN |-> first_valid == taken_hist[LAT_IN-1]);
 
   // MARK AND FILL
   a_mark_on_input :
   assert property (@(posedge clk) live > LAT_IN && first_valid |->
-    first_tags.mark == $past(mark, LAT_IN));
+    first_tags.mark == mark_hist[LAT_IN-1]);
 
   a_mark_on_output :
-  assert property (@(posedge clk) live > LATENCY |-> out_strobe == $past(mark_leaves, LATENCY));
+  assert property (@(posedge clk) live > LATENCY |-> out_strobe == mark_leaves_hist[LATENCY-1]);
 
   a_strobe_with_sample :
   assert property (@(posedge clk) reset_done && out_strobe |-> out_valid);
 
   a_fill_zero :
-  assert property (@(posedge clk) live > LATENCY && $past(fill_leaves, LATENCY) |->
+  assert property (@(posedge clk) live > LATENCY && fill_leaves_hist[LATENCY-1] |->
     out_i == 8'h0 && out_q == 8'h0 && !out_strobe);
 
   // BLANKED SAMPLES
   // The blanker hands a blanked sample on as zero, and the output stage must leave it at zero.
   a_blanked_zero :
   assert property (@(posedge clk) live > LATENCY && last_valid && last_data == '0 |->
-    ##LAT_OUT (!$past(alive, 1) || !$past(alive, 2) || (out_valid && out_i == 8'h0 && out_q == 8'h0)));
+    ##LAT_OUT (!alive_hist[0] || !alive_hist[1] || (out_valid && out_i == 8'h0 && out_q == 8'h0)));
 
   // OVERRUN
   a_gap_at_first_hop :
@@ -177,11 +199,11 @@ module lao_ifm_top_chk
   // APPLY AND STAGE COMMAND TAGS
   a_apply_tag :
   assert property (@(posedge clk) live > LAT_IN && first_valid |->
-    first_tags.apply == $past(taken && apply_armed, LAT_IN));
+    first_tags.apply == apply_hist[LAT_IN-1]);
 
   a_command_tag :
   assert property (@(posedge clk) live > LAT_IN && first_valid |->
-    first_tags.command == $past(taken && command_armed, LAT_IN));
+    first_tags.command == command_hist[LAT_IN-1]);
 
   a_apply_done_pending :
   assert property (@(posedge clk) reset_done && rst_d2 && apply_done |-> apply_pending);
@@ -189,13 +211,14 @@ module lao_ifm_top_chk
   a_command_done_pending :
   assert property (@(posedge clk) reset_done && rst_d2 && command_done |-> command_pending);
 
+  // The staged copy is taken in the cycle of the request pulse, one edge after pending is set.
   a_staged_cfg_held :
-  assert property (@(posedge clk) alive && $past(alive) && $past(apply_pending) && apply_pending |->
-    $stable(staged_cfg));
+  assert property (@(posedge clk) alive && alive_hist[0] && $past(apply_pending) && apply_pending &&
+    !$past(apply_go) |-> $stable(staged_cfg));
 
   a_staged_cmd_held :
-  assert property (@(posedge clk) alive && $past(alive) && $past(command_pending) &&
-    command_pending |-> $stable(staged_cmd));
+  assert property (@(posedge clk) alive && alive_hist[0] && $past(command_pending) &&
+    command_pending && !$past(command_go) |-> $stable(staged_cmd));
 
   a_apply_go_sets_pending :
   assert property (@(posedge clk) alive && apply_go |-> apply_pending);
@@ -235,15 +258,18 @@ module lao_ifm_top_chk
   // AXI4-LITE HANDSHAKES
   // The master side is checked too, so that a harness that breaks the rules is caught early.
   a_aw_held :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && alive && $past(alive) && $past(awvalid && !awready) |->
+  assert property (@(posedge clk) rst_n && $past(rst_n) && alive && alive_hist[0] &&
+    $past(awvalid && !awready) |->
     awvalid && $stable(awaddr));
 
   a_w_held :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && alive && $past(alive) && $past(wvalid && !wready) |->
+  assert property (@(posedge clk) rst_n && $past(rst_n) && alive && alive_hist[0] &&
+    $past(wvalid && !wready) |->
     wvalid && $stable(wdata) && $stable(wstrb));
 
   a_ar_held :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && alive && $past(alive) && $past(arvalid && !arready) |->
+  assert property (@(posedge clk) rst_n && $past(rst_n) && alive && alive_hist[0] &&
+    $past(arvalid && !arready) |->
     arvalid && $stable(araddr));
 
   a_b_held :

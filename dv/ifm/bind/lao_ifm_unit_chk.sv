@@ -107,7 +107,8 @@ module lao_ifm_cascade_chk
     $past(up_engaged, LAT_NOTCH));
 
   a_disengage_resets_later :
-  assert property (@(posedge clk) live > LAT_NOTCH && down_valid && last_engaged && !down_engaged |->
+  assert property (@(posedge clk) live > LAT_NOTCH && down_valid && last_engaged &&
+    !down_engaged |->
     down_reset);
 
 endmodule
