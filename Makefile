@@ -64,6 +64,8 @@ DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_chk.sv) \
            $(ROOT)/dv/bind/lao_ctl_cov.sv $(ROOT)/dv/bind/lao_plan_cov.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_bind.sv)
+IFM_DV_BIND := $(sort $(wildcard $(ROOT)/dv/ifm/bind/lao_ifm_*_chk.sv)) \
+               $(ROOT)/dv/ifm/bind/lao_ifm_bind.sv
 include $(shell find $(ROOT)/dv -name test.mk | sort)
 include $(ROOT)/dv/tests/review.mk
 include $(ROOT)/dv/formal/formal.mk
@@ -175,7 +177,9 @@ TEST_LOCKS   := $(BUILD)/locks
 TEST_LONGEST ?= corr ctl
 TEST_EARLY   ?= corr ctl acq acq-wrap acq-tracker rep trk trk-min nco ram corr-min intake fifo_ram \
                 fifo_flops ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit nco-one model
-TEST_ORDER := $(filter $(TEST_EARLY),$(TESTS)) $(filter-out $(TEST_EARLY),$(TESTS))
+# The front end's tests build their own harnesses and need none of TEST_PREREQS.
+TEST_FREE  := $(TEST_EARLY) $(filter ifm-%,$(TESTS))
+TEST_ORDER := $(filter $(TEST_FREE),$(TESTS)) $(filter-out $(TEST_FREE),$(TESTS))
 TEST_RUNS  := $(addprefix run-test-,$(TEST_ORDER))
 
 # A test holds its lock while it runs, so that a coverage refresh started by another make in the
@@ -205,7 +209,7 @@ $(TEST_RUNS): run-test-%:
 	then echo "PASS $*"; else echo "FAIL $*"; fi | tee $(BUILD)/logs/$*.result
 
 # TEST_NEEDS_<test> names a build that only some tests share
-$(addprefix run-test-,$(filter-out $(TEST_EARLY),$(TESTS))): | $(TEST_PREREQS)
+$(addprefix run-test-,$(filter-out $(TEST_FREE),$(TESTS))): | $(TEST_PREREQS)
 $(foreach t,$(TESTS),$(if $(TEST_NEEDS_$(t)),$(eval run-test-$(t): | $(TEST_NEEDS_$(t)))))
 
 # MUTANTS
