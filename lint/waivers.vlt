@@ -49,6 +49,8 @@ lint_off -rule UNUSEDSIGNAL -file "*lao_ifm_pkg.sv" -match "*num_notch*"
 lint_off -rule UNUSEDSIGNAL -file "*/lao_ifm_stream_if.sv" -match "*'engaged'*"
 lint_off -rule UNUSEDSIGNAL -file "*/lao_ifm_stream_if.sv" -match "*'reset_down'*"
 
-// The front end's input and output stages have no handshake output to gate.
+// Only the front end's register file has handshake outputs to gate.
 lint_off -rule PINCONNECTEMPTY -file "*/lao_ifm_in.sv" -match "*'port_open'*"
+lint_off -rule PINCONNECTEMPTY -file "*/lao_ifm_notch.sv" -match "*'port_open'*"
+lint_off -rule PINCONNECTEMPTY -file "*/lao_ifm_blank.sv" -match "*'port_open'*"
 lint_off -rule PINCONNECTEMPTY -file "*/lao_ifm_out.sv" -match "*'port_open'*"
