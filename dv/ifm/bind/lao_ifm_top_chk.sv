@@ -59,8 +59,9 @@ module lao_ifm_top_chk
   localparam int unsigned LIVE_MAX = LATENCY + 8;
 
   // REFERENCE TIMELINE
-  // The units see the port reset two edges late. live counts the edges in a row at which the
-  // units were out of reset, and gates every check that looks back into the stream.
+  // The units see the port reset two edges late. Nothing is checked before they have seen it
+  // once, because their reset stages start from any value. live counts the edges in a row at
+  // which the units were out of reset, and gates every check that looks back into the stream.
   bit          reset_done = 1'b0;
   logic        rst_d1;
   logic        rst_d2;
@@ -70,7 +71,7 @@ module lao_ifm_top_chk
   always_ff @(posedge clk) begin
     rst_d1 <= rst_n;
     rst_d2 <= rst_d1;
-    if (!rst_n) reset_done <= 1'b1;
+    if (rst_d2 === 1'b0) reset_done <= 1'b1;
   end
 
   assign alive = reset_done && rst_d2 === 1'b1;

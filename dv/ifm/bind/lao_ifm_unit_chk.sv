@@ -79,7 +79,7 @@ module lao_ifm_cascade_chk
   always_ff @(posedge clk) begin
     rst_d1 <= rst_n;
     rst_d2 <= rst_d1;
-    if (!rst_n) reset_done <= 1'b1;
+    if (rst_d2 === 1'b0) reset_done <= 1'b1;
   end
 
   assign alive = reset_done && rst_d2 === 1'b1;

@@ -66,6 +66,7 @@ class Bench {
     for (int n = 0; n < 5; ++n) tick();
     top_->rst_n = 1;
     for (int n = 0; n < 3; ++n) tick();
+    outs_.clear();  // the output flops hold any value until the reset reaches them
   }
 
   uint32_t read(uint32_t addr, uint32_t* resp) {
@@ -262,8 +263,10 @@ int main(int argc, char** argv) {
       if (rng() % 40 == 0) strobe = !strobe;
       bool edge = strobe && !strobe_last;
       strobe_last = strobe;
+      // a tone in noise, with a short strong burst every 700 samples for the blanker
+      double burst = (taken % 700) < 4 ? 110.0 : 0.0;
       auto part = [&]() {
-        long v = std::lround(noise(rng) + 40.0 * std::sin(0.7 * double(taken)));
+        long v = std::lround(noise(rng) + 40.0 * std::sin(0.7 * double(taken)) + burst);
         return int8_t(v < -128 ? -128 : (v > 127 ? 127 : v));
       };
       int8_t i = part();
@@ -305,7 +308,7 @@ int main(int argc, char** argv) {
   expect(bench.write(LAO_IFM_OUT_GAIN, words.out_gain) == RESP_OKAY, "OUT_GAIN write", 0, 0);
   expect(bench.write(LAO_IFM_CTRL, LAO_IFM_CTRL_APPLY) == RESP_OKAY, "second apply", 0, 0);
   staged = ifm::clamp_cfg(words, num_notch, lookahead);
-  run(1200 + 2 * lookahead, true);
+  run(5000, true);
   for (int n = 0; n < 60; ++n) bench.tick();
 
   // OUTPUT AGAINST THE MODEL
@@ -367,7 +370,12 @@ int main(int argc, char** argv) {
                 compared);
     return 1;
   }
-  std::printf("PASS ifm-regs-smoke seed %d: %zu samples compared, %zu snapshots\n", seed, compared,
-              snaps.size());
+  uint32_t hits = 0, blanked = 0;
+  for (const auto& snap : snaps) {
+    hits += snap.hits;
+    blanked += snap.blanked;
+  }
+  std::printf("PASS ifm-regs-smoke seed %d: %zu samples compared, %zu snapshots, %u hits, "
+              "%u blanked\n", seed, compared, snaps.size(), hits, blanked);
   return 0;
 }
