@@ -45,12 +45,16 @@ module lao_ifm_out
   logic                    s1_valid;
   tags_t                   s1_tags;
   logic        [      4:0] s1_shift;
-  logic signed [   VW-1:0] s1_re;
-  logic signed [   VW-1:0] s1_im;
+  logic signed [   RW-1:0] s1_re;
+  logic signed [   RW-1:0] s1_im;
   logic signed [      8:0] mant;
+  logic signed [   RW-1:0] half;
 
+  // The rounding constant is added in the multiplier's own sum, which keeps the variable shift of
+  // the next cycle short.
   assign gain = up.tags.apply ? staged_cfg : active;
   assign mant = signed'({1'b0, gain.mant});
+  assign half = RW'(1) <<< (gain.shift - 5'd1);
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -69,19 +73,12 @@ module lao_ifm_out
   always_ff @(posedge clk) begin
     if (up.valid) begin
       s1_shift <= gain.shift;
-      s1_re    <= VW'(up.data.re) * VW'(mant);
-      s1_im    <= VW'(up.data.im) * VW'(mant);
+      s1_re    <= RW'(VW'(up.data.re) * VW'(mant)) + half;
+      s1_im    <= RW'(VW'(up.data.im) * VW'(mant)) + half;
     end
   end
 
   // ROUNDING AND SATURATION
-  function automatic logic signed [RW-1:0] round_shift(input logic signed [VW-1:0] v,
-                                                       input logic [4:0] shift);
-    logic signed [RW-1:0] sum;
-    sum = RW'(v) + (RW'(1) <<< (shift - 5'd1));
-    return sum >>> shift;
-  endfunction
-
   function automatic logic signed [7:0] sat8(input logic signed [RW-1:0] v);
     if (v > RW'(127)) return 8'sd127;
     if (v < -RW'(128)) return -8'sd128;
@@ -97,8 +94,8 @@ module lao_ifm_out
   logic signed [   7:0] s2_re;
   logic signed [   7:0] s2_im;
 
-  assign rounded_re = round_shift(s1_re, s1_shift);
-  assign rounded_im = round_shift(s1_im, s1_shift);
+  assign rounded_re = s1_re >>> s1_shift;
+  assign rounded_im = s1_im >>> s1_shift;
   assign clip_now   = rounded_re != RW'(sat8(rounded_re)) || rounded_im != RW'(sat8(rounded_im));
 
   always_ff @(posedge clk) begin
