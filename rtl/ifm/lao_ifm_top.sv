@@ -42,10 +42,10 @@ module lao_ifm_top
 
   // BUILD CHECKS
   if (NUM_NOTCH < 1 || NUM_NOTCH > 4) begin : g_num_notch_check
-    $error("NUM_NOTCH must lie in 1 to 4");
+    $fatal(1, "NUM_NOTCH must lie in 1 to 4");
   end
   if (LOOKAHEAD < 16 || LOOKAHEAD > 128) begin : g_lookahead_check
-    $error("LOOKAHEAD must lie in 16 to 128");
+    $fatal(1, "LOOKAHEAD must lie in 16 to 128");
   end
 
   // UNIT CONNECTIONS
