@@ -38,7 +38,7 @@ struct Record {
 struct Reached {
   long outputs = 0, fill_outputs = 0, marks = 0, blanked = 0, hits = 0, duty_events = 0;
   long applies = 0, pre_max = 0, post_zero = 0, post_max = 0, fixed = 0, disabled = 0;
-  long limited = 0, resets = 0, marks_lost = 0, window_ends = 0, extremes = 0;
+  long limited = 0, resets = 0, marks_lost = 0, window_ends = 0, extremes = 0, warm_edges = 0;
 };
 
 // NOISE AND PULSES
@@ -151,6 +151,7 @@ class Harness {
 
   int64_t next_sample_ = 7;
   bool apply_pending_ = false;
+  bool quiet_warm_up_ = false;
   bool mark_next_ = false;
   uint32_t window_left_ = 256;
   uint32_t hits_hold_ = 0, pulses_hold_ = 0, blanked_hold_ = 0, duty_hold_ = 0;
@@ -212,6 +213,14 @@ void Harness::present(int64_t edge) {
   bool extreme = false;
   ifm::Sample s;
   s.x = stimulus_.next(extreme);
+
+  // strong samples around the last warm-up sample, where a hit first counts
+  const int64_t warm_end = int64_t(1) << model_.detect_cfg().floor_shift;
+  if (step_ >= warm_end - 2 && step_ <= warm_end + 1) {
+    s.x.re = int32_t(pick(16000, 32767)) * (chance(0.5) ? 1 : -1);
+    s.x.im = int32_t(pick(0, 32767)) - 16384;
+    ++reached_.warm_edges;
+  }
   s.engaged = rng_() & 1;
   s.reset_down = rng_() & 1;
   s.tags.mark = mark_next_ || chance(1.0 / 48);
@@ -223,7 +232,9 @@ void Harness::present(int64_t edge) {
   }
 
   // Settings change only while no apply is in flight, as the register file holds them.
-  if (!apply_pending_ && chance(1.0 / 700)) {
+  // After some resets the first apply waits for the end of the reset warm-up.
+  const bool hold_off = quiet_warm_up_ && step_ <= warm_end + 2;
+  if (!apply_pending_ && !hold_off && chance(1.0 / 700)) {
     staged_ = random_cfg();
     s.tags.apply = true;
   } else if (!apply_pending_ && chance(1.0 / 300)) {
@@ -357,6 +368,7 @@ int Harness::run() {
       hits_hold_ = pulses_hold_ = blanked_hold_ = duty_hold_ = 0;
       line_marks_.clear();
       apply_pending_ = false;
+      quiet_warm_up_ = chance(0.5);
       model_reset_due_ = false;
     }
 
@@ -394,11 +406,12 @@ int Harness::run() {
       {reached_.fixed, 1},         {reached_.disabled, 1},
       {reached_.limited, 100},     {reached_.resets, 2},
       {reached_.window_ends, 10},  {reached_.extremes, 2},
-      {reached_.marks_lost, 1}};
+      {reached_.marks_lost, 1},    {reached_.warm_edges, 4}};
   const char* names[] = {"outputs", "fill outputs", "marks", "blanked", "hits", "duty events",
                          "applies", "pre at LOOKAHEAD - 1", "post 0", "post 4095", "fixed mode",
                          "enable off", "limited samples", "resets", "window ends",
-                         "full-scale parts", "marks lost to reset"};
+                         "full-scale parts", "marks lost to reset",
+                         "strong samples at the end of warm-up"};
   int unreached = 0;
   for (size_t k = 0; k < sizeof(names) / sizeof(names[0]); ++k) {
     if (required[k][0] < required[k][1]) {
