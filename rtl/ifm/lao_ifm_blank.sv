@@ -59,34 +59,36 @@ module lao_ifm_blank
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // INPUT REGISTER
+  // Ports go straight into flops. The line shifts one cycle after a sample arrives, and the
+  // detection of a sample ends three cycles after that, before the next sample can shift the line.
+  logic    in_valid;
+  tags_t   in_tags;
+  sample_t in_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      in_valid <= 1'b0;
+      in_tags  <= '0;
+    end else begin
+      in_valid <= up.valid;
+      in_tags  <= up.valid ? up.tags : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (up.valid) in_data <= up.data;
+  end
+
   // DETECTION SETTINGS
   // A sample with the apply tag is detected under the staged settings, which are kept from then on.
-  logic                 enter_fixed;
-  logic [          4:0] enter_floor_shift;
-  logic [          7:0] enter_ratio;
-  logic [   MAGW-1:0]   enter_thr;
-
   logic                 detect_enable;
   logic                 detect_fixed;
   logic [          4:0] detect_floor_shift;
   logic [          7:0] detect_ratio;
-  logic [   MAGW-1:0]   detect_thr;
-  logic [  POSTW-1:0]   detect_post;
+  logic [     MAGW-1:0] detect_thr;
+  logic [    POSTW-1:0] detect_post;
   logic [LOOKAHEAD-1:0] pre_mask;
-
-  always_comb begin
-    if (up.tags.apply) begin
-      enter_fixed       = staged_cfg.fixed;
-      enter_floor_shift = staged_cfg.floor_shift;
-      enter_ratio       = staged_cfg.ratio;
-      enter_thr         = staged_cfg.thr;
-    end else begin
-      enter_fixed       = detect_fixed;
-      enter_floor_shift = detect_floor_shift;
-      enter_ratio       = detect_ratio;
-      enter_thr         = detect_thr;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
@@ -109,56 +111,54 @@ module lao_ifm_blank
   end
 
   // MAGNITUDE AND THRESHOLD
-  // The floor only changes two cycles after a sample enters, so the threshold of the next sample
-  // can be formed in its first cycle.
-  logic [XW-2:0]      abs_re;
-  logic [XW-2:0]      abs_im;
-  logic [MAGW-1:0]    enter_mag;
-  logic [THR_W-1:0]   enter_threshold;
+  logic [     XW-2:0] abs_re;
+  logic [     XW-2:0] abs_im;
+  logic [   MAGW-1:0] in_mag;
+  logic [  THR_W-1:0] in_threshold;
   logic [INDEX_W-1:0] index;  // samples since reset
-  logic [     FLW-1:0] floor_level;
+  logic [    FLW-1:0] floor_level;
 
-  assign abs_re = part_abs(up.data.re);
-  assign abs_im = part_abs(up.data.im);
+  assign abs_re = part_abs(in_data.re);
+  assign abs_im = part_abs(in_data.im);
 
   always_comb begin
     if (abs_re >= abs_im) begin
-      enter_mag = MAGW'(abs_re) + MAGW'(abs_im >> 1);
+      in_mag = MAGW'(abs_re) + MAGW'(abs_im >> 1);
     end else begin
-      enter_mag = MAGW'(abs_im) + MAGW'(abs_re >> 1);
+      in_mag = MAGW'(abs_im) + MAGW'(abs_re >> 1);
     end
   end
 
   always_comb begin
-    if (enter_fixed) begin
-      enter_threshold = THR_W'(enter_thr);
+    if (detect_fixed) begin
+      in_threshold = THR_W'(detect_thr);
     end else begin
-      enter_threshold = THR_W'((24'(floor_level[FLW-1:16]) * 24'(enter_ratio)) >> 4);
+      in_threshold = THR_W'((24'(floor_level[FLW-1:16]) * 24'(detect_ratio)) >> 4);
     end
   end
 
   // DETECTION STAGE 1
-  logic                detect_valid1;
-  logic                win_end1;
-  logic                warm1;
-  logic [   MAGW-1:0]  mag1;
-  logic [  THR_W-1:0]  threshold1;
+  logic              detect_valid1;
+  logic              win_end1;
+  logic              warm1;
+  logic [ MAGW-1:0]  mag1;
+  logic [THR_W-1:0]  threshold1;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       detect_valid1 <= 1'b0;
       win_end1      <= 1'b0;
     end else begin
-      detect_valid1 <= up.valid;
-      win_end1      <= up.valid && up.tags.win_end;
+      detect_valid1 <= in_valid;
+      win_end1      <= in_tags.win_end;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (up.valid) begin
-      mag1       <= enter_mag;
-      threshold1 <= enter_threshold;
-      warm1      <= (32'(index) >> enter_floor_shift) == 0;
+    if (in_valid) begin
+      mag1       <= in_mag;
+      threshold1 <= in_threshold;
+      warm1      <= (32'(index) >> detect_floor_shift) == 0;
     end
   end
 
@@ -173,11 +173,14 @@ module lao_ifm_blank
   assign post_next = (hit && detect_post > post_left) ? detect_post : post_left;
 
   // DETECTION STAGE 2
-  logic detect_valid2;
-  logic win_end2;
-  logic hit2;
-  logic post_blank2;
-  logic settle2;  // warm-up or quiet sample, the floor follows it
+  // The floor difference is formed here, so the last stage only shifts and adds. It is one bit
+  // wider than the floor, and the shifted step never carries the floor outside its range.
+  logic                detect_valid2;
+  logic                win_end2;
+  logic                hit2;
+  logic                post_blank2;
+  logic                settle2;  // warm-up or quiet sample, the floor follows it
+  logic signed [FLW:0] floor_diff2;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
@@ -201,19 +204,16 @@ module lao_ifm_blank
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (detect_valid1) floor_diff2 <= $signed({1'b0, mag1, 16'b0}) - $signed({1'b0, floor_level});
+  end
+
   // FLOOR
-  // The difference is formed in one bit more than the floor, and the shifted step never carries
-  // the floor outside its range.
-  logic signed [FLW:0] floor_step;
-
-  assign floor_step = ($signed({1'b0, mag1, 16'b0}) - $signed({1'b0, floor_level}))
-      >>> detect_floor_shift;
-
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       floor_level <= '0;
     end else if (detect_valid2 && (settle2 || duty_limited)) begin
-      floor_level <= FLW'($signed({1'b0, floor_level}) + floor_step);
+      floor_level <= FLW'($signed({1'b0, floor_level}) + (floor_diff2 >>> detect_floor_shift));
     end
   end
 
@@ -259,9 +259,9 @@ module lao_ifm_blank
   assign line_full = (fill == FILL_W'(LOOKAHEAD));
 
   always_ff @(posedge clk) begin
-    if (up.valid) begin
-      line_data[0] <= up.data;
-      line_tags[0] <= up.tags;
+    if (in_valid) begin
+      line_data[0] <= in_data;
+      line_tags[0] <= in_tags;
       for (int unsigned k = 1; k < LOOKAHEAD; k++) begin
         line_data[k] <= line_data[k-1];
         line_tags[k] <= line_tags[k-1];
@@ -269,12 +269,11 @@ module lao_ifm_blank
     end
   end
 
-  // A hit flags its own sample and the pre samples before it, which are in the entries behind it
-  // until the next sample shifts the line, three cycles or more later.
+  // A hit flags its own sample, in entry 0, and the pre samples behind it.
   assign flag_set = {{(LOOKAHEAD - 1) {1'b0}}, post_blank2} | (pre_mask & {LOOKAHEAD{hit2}});
 
   always_ff @(posedge clk) begin
-    if (up.valid) begin
+    if (in_valid) begin
       blank_flags <= {blank_flags[LOOKAHEAD-2:0], 1'b0};
     end else if (detect_valid2 && detect_enable) begin
       blank_flags <= blank_flags | flag_set;
@@ -284,18 +283,18 @@ module lao_ifm_blank
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       fill <= '0;
-    end else if (up.valid && !line_full) begin
+    end else if (in_valid && !line_full) begin
       fill <= fill + 1'b1;
     end
   end
 
   // OUTPUT STAGE 1
-  logic                out_valid1;
-  tags_t               out_tags1;
-  logic                want1;
-  sample_t             out_data1;
-  logic [         4:0] duty_shift;
-  logic [   DUTYW-1:0] duty_max;
+  logic              out_valid1;
+  tags_t             out_tags1;
+  logic              want1;
+  sample_t           out_data1;
+  logic [       4:0] duty_shift;
+  logic [ DUTYW-1:0] duty_max;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
@@ -303,21 +302,21 @@ module lao_ifm_blank
       out_tags1  <= '0;
       want1      <= 1'b0;
     end else begin
-      out_valid1 <= up.valid;
-      out_tags1  <= (up.valid && line_full) ? line_tags[LOOKAHEAD-1] : '0;
-      want1      <= up.valid && line_full && blank_flags[LOOKAHEAD-1];
+      out_valid1 <= in_valid;
+      out_tags1  <= (in_valid && line_full) ? line_tags[LOOKAHEAD-1] : '0;
+      want1      <= in_valid && line_full && blank_flags[LOOKAHEAD-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (up.valid) out_data1 <= line_full ? line_data[LOOKAHEAD-1] : '0;
+    if (in_valid) out_data1 <= line_full ? line_data[LOOKAHEAD-1] : '0;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       duty_shift <= RESET_CFG.duty_shift;
       duty_max   <= RESET_CFG.duty_max;
-    end else if (up.valid && line_full && line_tags[LOOKAHEAD-1].apply) begin
+    end else if (in_valid && line_full && line_tags[LOOKAHEAD-1].apply) begin
       duty_shift <= staged_cfg.duty_shift;
       duty_max   <= staged_cfg.duty_max;
     end
@@ -395,13 +394,10 @@ module lao_ifm_blank
     end
   end
 
-  // OUTPUT STAGES 2 TO 4
+  // OUTPUT STAGES 2 AND 3
   logic    out_valid2;
-  logic    out_valid3;
   tags_t   out_tags2;
-  tags_t   out_tags3;
   sample_t out_data2;
-  sample_t out_data3;
   logic    down_valid;
   tags_t   down_tags;
   sample_t down_data;
@@ -409,25 +405,20 @@ module lao_ifm_blank
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       out_valid2 <= 1'b0;
-      out_valid3 <= 1'b0;
       down_valid <= 1'b0;
       out_tags2  <= '0;
-      out_tags3  <= '0;
       down_tags  <= '0;
     end else begin
       out_valid2 <= out_valid1;
-      out_valid3 <= out_valid2;
-      down_valid <= out_valid3;
+      down_valid <= out_valid2;
       out_tags2  <= out_tags1;
-      out_tags3  <= out_tags2;
-      down_tags  <= out_tags3;
+      down_tags  <= out_tags2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (out_valid1) out_data2 <= blank_now ? '0 : out_data1;
-    if (out_valid2) out_data3 <= out_data2;
-    if (out_valid3) down_data <= out_data3;
+    if (out_valid2) down_data <= out_data2;
   end
 
   assign down.valid      = down_valid;

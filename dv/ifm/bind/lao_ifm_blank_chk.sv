@@ -9,10 +9,11 @@ module lao_ifm_blank_chk
     input logic             up_valid,
     input logic             up_apply,
     input logic [PREW-1:0]  staged_pre,
+    input logic             shift,      // line shifts, one cycle after up_valid
     input logic             line_full,
     input logic             out_valid1,
     input logic             out_apply1,
-    input logic             blank_now,
+    input logic             blank_now,  // decision, one cycle after the shift
     input logic [DUTYW-1:0] duty_count,
     input logic [DUTYW-1:0] duty_max,
     input logic             down_valid,
@@ -69,18 +70,18 @@ module lao_ifm_blank_chk
   // FILL
   a_blank_fill_leaves_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    up_valid && !line_full |-> ##LAT_BLANK down_valid && down_data == '0 && down_tags == '0)
+    shift && !line_full |-> ##(LAT_BLANK - 1) down_valid && down_data == '0 && down_tags == '0)
   else $error("blank_fill_leaves_empty: a fill sample left with data or a tag");
 
   // BLANKING
   a_blank_leaves_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    blank_now |-> ##(LAT_BLANK - 1) down_valid && down_data == '0)
+    blank_now |-> ##(LAT_BLANK - 2) down_valid && down_data == '0)
   else $error("blank_leaves_zero: a blanked sample left as %08h", down_data);
 
   a_blank_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    up_valid && !line_full |=> !blank_now)
+    shift && !line_full |=> !blank_now)
   else $error("blank_only_when_full: a fill sample was blanked");
 
   // DUTY LIMIT

@@ -7,6 +7,7 @@ bind lao_ifm_blank lao_ifm_blank_chk #(
     .up_valid       (up.valid),
     .up_apply       (up.tags.apply),
     .staged_pre     (staged_cfg.pre),
+    .shift          (in_valid),
     .line_full      (line_full),
     .out_valid1     (out_valid1),
     .out_apply1     (out_tags1.apply),

@@ -304,8 +304,8 @@ void Harness::check(int64_t edge) {
   bool out_expected = false, event_expected = false;
   for (const Record& r : records_) {
     if (edge > r.visible_until) continue;
-    if (edge == r.taken + 2) event_expected = r.duty_event;
-    if (edge == r.taken + kLatency - 1) {
+    if (edge == r.taken + kLatency - 1) event_expected = r.duty_event;
+    if (edge == r.taken + kLatency) {
       if (dut_->hits_hold != r.hits_hold) fail(edge, "hits_hold", r.hits_hold, dut_->hits_hold);
       if (dut_->pulses_hold != r.pulses_hold)
         fail(edge, "pulses_hold", r.pulses_hold, dut_->pulses_hold);
@@ -314,8 +314,7 @@ void Harness::check(int64_t edge) {
       if (dut_->duty_hold != r.duty_hold) fail(edge, "duty_hold", r.duty_hold, dut_->duty_hold);
       if (dut_->duty_limited != r.duty_limited)
         fail(edge, "duty_limited", r.duty_limited, dut_->duty_limited);
-    }
-    if (edge == r.taken + kLatency) {
+
       out_expected = true;
       if (!dut_->down_valid) {
         fail(edge, "down_valid", 1, 0);
