@@ -60,8 +60,9 @@ module lao_ifm_top_chk
 
   // REFERENCE TIMELINE
   // The units see the port reset two edges late. Nothing is checked before they have seen it
-  // once, because their reset stages start from any value. live counts the edges in a row at
-  // which the units were out of reset, and gates every check that looks back into the stream.
+  // once, because their reset stages start from any value. At an edge at which the units run,
+  // live counts the earlier such edges in a row, so a sample taken live edges ago is the oldest
+  // that the stream may still hold.
   bit          reset_done = 1'b0;
   logic        rst_d1;
   logic        rst_d2;
@@ -162,7 +163,7 @@ module lao_ifm_top_chk
   assert property (@(posedge clk) live > LATENCY |-> out_valid == taken_hist[LATENCY-1]);
 
   a_out_quiet_after_reset :
-  assert property (@(posedge clk) live > 0 && live <= LATENCY |-> !out_valid && !out_strobe);
+  assert property (@(posedge clk) alive && live < LATENCY |-> !out_valid && !out_strobe);
 
   a_first_hop_per_input :
   assert property (@(posedge clk) live > LAT_IN |-> first_valid == taken_hist[LAT_IN-1]);
