@@ -173,14 +173,15 @@ module lao_ifm_blank
   assign post_next = (hit && detect_post > post_left) ? detect_post : post_left;
 
   // DETECTION STAGE 2
-  // The floor difference is formed here, so the last stage only shifts and adds. It is one bit
-  // wider than the floor, and the shifted step never carries the floor outside its range.
+  // The floor step is formed and shifted here, so the last stage only adds. It is one bit wider
+  // than the floor, and never carries the floor outside its range.
   logic                detect_valid2;
   logic                win_end2;
   logic                hit2;
   logic                post_blank2;
   logic                settle2;  // warm-up or quiet sample, the floor follows it
-  logic signed [FLW:0] floor_diff2;
+  logic signed [FLW:0] floor_diff;
+  logic signed [FLW:0] floor_step2;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
@@ -204,8 +205,10 @@ module lao_ifm_blank
     end
   end
 
+  assign floor_diff = $signed({1'b0, mag1, 16'b0}) - $signed({1'b0, floor_level});
+
   always_ff @(posedge clk) begin
-    if (detect_valid1) floor_diff2 <= $signed({1'b0, mag1, 16'b0}) - $signed({1'b0, floor_level});
+    if (detect_valid1) floor_step2 <= floor_diff >>> detect_floor_shift;
   end
 
   // FLOOR
@@ -213,7 +216,7 @@ module lao_ifm_blank
     if (!rst_n_q) begin
       floor_level <= '0;
     end else if (detect_valid2 && (settle2 || duty_limited)) begin
-      floor_level <= FLW'($signed({1'b0, floor_level}) + (floor_diff2 >>> detect_floor_shift));
+      floor_level <= FLW'($signed({1'b0, floor_level}) + floor_step2);
     end
   end
 
@@ -361,7 +364,7 @@ module lao_ifm_blank
       duty_limited  <= 1'b0;
       duty_event    <= 1'b0;
     end else begin
-      duty_event <= out_valid1 && refuse_first;
+      duty_event <= refuse_first;
       if (out_valid1) begin
         duty_position <= duty_wrap ? '0 : next_position;
         duty_count    <= next_count;
@@ -371,33 +374,12 @@ module lao_ifm_blank
     end
   end
 
-  // OUTPUT COUNTS
-  logic [STATW-1:0] blanked_count;
-  logic [STATW-1:0] duty_events;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n_q) begin
-      blanked_count <= '0;
-      duty_events   <= '0;
-      blanked_hold  <= '0;
-      duty_hold     <= '0;
-    end else if (out_valid1) begin
-      if (out_tags1.win_end) begin
-        blanked_hold  <= blanked_count + STATW'(blank_now);
-        duty_hold     <= duty_events + STATW'(refuse_first);
-        blanked_count <= '0;
-        duty_events   <= '0;
-      end else begin
-        blanked_count <= blanked_count + STATW'(blank_now);
-        duty_events   <= duty_events + STATW'(refuse_first);
-      end
-    end
-  end
-
   // OUTPUT STAGES 2 AND 3
   logic    out_valid2;
   tags_t   out_tags2;
   sample_t out_data2;
+  logic    blanked2;
+  logic    refused2;  // first refused sample of its duty window
   logic    down_valid;
   tags_t   down_tags;
   sample_t down_data;
@@ -408,11 +390,39 @@ module lao_ifm_blank
       down_valid <= 1'b0;
       out_tags2  <= '0;
       down_tags  <= '0;
+      blanked2   <= 1'b0;
+      refused2   <= 1'b0;
     end else begin
       out_valid2 <= out_valid1;
       down_valid <= out_valid2;
       out_tags2  <= out_tags1;
       down_tags  <= out_tags2;
+      blanked2   <= blank_now;
+      refused2   <= refuse_first;
+    end
+  end
+
+  // OUTPUT COUNTS
+  // Counted a cycle after the decision, which keeps the duty compare off the 32-bit adders.
+  logic [STATW-1:0] blanked_count;
+  logic [STATW-1:0] duty_events;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      blanked_count <= '0;
+      duty_events   <= '0;
+      blanked_hold  <= '0;
+      duty_hold     <= '0;
+    end else if (out_valid2) begin
+      if (out_tags2.win_end) begin
+        blanked_hold  <= blanked_count + STATW'(blanked2);
+        duty_hold     <= duty_events + STATW'(refused2);
+        blanked_count <= '0;
+        duty_events   <= '0;
+      end else begin
+        blanked_count <= blanked_count + STATW'(blanked2);
+        duty_events   <= duty_events + STATW'(refused2);
+      end
     end
   end
 
