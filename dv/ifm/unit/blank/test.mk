@@ -5,7 +5,7 @@ IFM_BLANK_BUILD   := $(BUILD)/ifm-blank
 IFM_BLANK_SAMPLES ?= 120000
 IFM_BLANK_SOURCES := $(RTL_DIR)/common/lao_reset.sv $(RTL_DIR)/ifm/lao_ifm_pkg.sv \
                      $(RTL_DIR)/ifm/lao_ifm_stream_if.sv $(wildcard $(RTL_DIR)/ifm/lao_ifm_blank*.sv) \
-                     $(ROOT)/dv/ifm/bind/lao_ifm_blank_chk.sv $(IFM_BLANK_DIR)/lao_ifm_blank_bind.sv \
+                     $(ROOT)/dv/ifm/bind/lao_ifm_blank_chk.sv \
                      $(IFM_BLANK_DIR)/tb_ifm_blank.sv $(IFM_BLANK_DIR)/tb_ifm_blank.cpp \
                      $(ROOT)/dv/ifm/model/lao_ifm_model.cpp
 
