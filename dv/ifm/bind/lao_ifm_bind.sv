@@ -1,4 +1,7 @@
 // Attaches the front end's checkers.
+
+// The checkers of the notch stage and the blanker carry their own bind lines, so that a unit
+// testbench that reads one of them binds it too. This file binds the rest.
 bind lao_ifm_top lao_ifm_top_chk #(
     .NUM_NOTCH(NUM_NOTCH),
     .LOOKAHEAD(LOOKAHEAD)
