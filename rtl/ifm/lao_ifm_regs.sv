@@ -382,17 +382,26 @@ module lao_ifm_regs
   logic [         3:0] sticky_set;
   logic [        31:0] overrun_count;
   logic [        31:0] overrun_base;
+  logic                overrun_late;
+
+  // The input stage reports a drop in the cycle after its edge, and the drop is counted one edge
+  // later still. A write accepted at the edge of the drop then lands together with it, so the
+  // drop is kept, as it is for a W1C of the overrun flags.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) overrun_late <= 1'b0;
+    else overrun_late <= overrun_event;
+  end
 
   assign irq_set = {
     snapshot,
     |sat_event,
-    overrun_event,
+    overrun_late,
     clip_event,
     duty_event,
     |disengage_event,
     |engage_event
   };
-  assign sticky_set = {duty_event, clip_event, |sat_event, overrun_event};
+  assign sticky_set = {duty_event, clip_event, |sat_event, overrun_late};
   assign overrun_base = wr_overrun ? 32'h0 : overrun_count;
 
   always_ff @(posedge clk) begin
@@ -409,7 +418,7 @@ module lao_ifm_regs
       irq_status <= (irq_status & ~(wr_irq_status ? write_bits[IRQ_BITS-1:0] : '0)) |
                     irq_set;
       sticky <= (sticky & ~(wr_sticky ? write_bits[3:0] : 4'h0)) | sticky_set;
-      overrun_count <= overrun_base + 32'(overrun_event && overrun_base != '1);
+      overrun_count <= overrun_base + 32'(overrun_late && overrun_base != '1);
       irq <= |(irq_status & irq_enable);
     end
   end

@@ -196,7 +196,7 @@ module lao_ifm_top_chk
 
   a_drop_flagged :
   assert property (@(posedge clk) live > 0 && dropped |->
-    ##2 (!alive || (sticky[0] && irq_status[4] && overrun_count != '0)));
+    ##3 (!alive || (sticky[0] && irq_status[4] && overrun_count != '0)));
 
   // APPLY AND STAGE COMMAND TAGS
   a_apply_tag :
