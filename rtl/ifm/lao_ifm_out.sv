@@ -40,6 +40,16 @@ module lao_ifm_out
   );
 
   // GAIN
+  // The sample is multiplied by the active and by the staged gain, and the apply tag picks one of
+  // the two sums, so that the tag does not reach the multiplier inputs. The rounding constant is
+  // added in each multiplier's own sum, which keeps the variable shift of the next cycle short.
+  function automatic logic signed [RW-1:0] scaled(input logic signed [XW-1:0] x,
+                                                  input out_cfg_t g);
+    logic signed [8:0] mant;
+    mant = signed'({1'b0, g.mant});
+    return RW'(VW'(x) * VW'(mant)) + (RW'(1) <<< (g.shift - 5'd1));
+  endfunction
+
   out_cfg_t                active;
   out_cfg_t                gain;
   logic                    s1_valid;
@@ -47,14 +57,16 @@ module lao_ifm_out
   logic        [      4:0] s1_shift;
   logic signed [   RW-1:0] s1_re;
   logic signed [   RW-1:0] s1_im;
-  logic signed [      8:0] mant;
-  logic signed [   RW-1:0] half;
+  logic signed [   RW-1:0] staged_re;
+  logic signed [   RW-1:0] staged_im;
+  logic signed [   RW-1:0] active_re;
+  logic signed [   RW-1:0] active_im;
 
-  // The rounding constant is added in the multiplier's own sum, which keeps the variable shift of
-  // the next cycle short.
-  assign gain = up.tags.apply ? staged_cfg : active;
-  assign mant = signed'({1'b0, gain.mant});
-  assign half = RW'(1) <<< (gain.shift - 5'd1);
+  assign gain      = up.tags.apply ? staged_cfg : active;
+  assign staged_re = scaled(up.data.re, staged_cfg);
+  assign staged_im = scaled(up.data.im, staged_cfg);
+  assign active_re = scaled(up.data.re, active);
+  assign active_im = scaled(up.data.im, active);
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -73,8 +85,8 @@ module lao_ifm_out
   always_ff @(posedge clk) begin
     if (up.valid) begin
       s1_shift <= gain.shift;
-      s1_re    <= RW'(VW'(up.data.re) * VW'(mant)) + half;
-      s1_im    <= RW'(VW'(up.data.im) * VW'(mant)) + half;
+      s1_re    <= up.tags.apply ? staged_re : active_re;
+      s1_im    <= up.tags.apply ? staged_im : active_im;
     end
   end
 
