@@ -15,10 +15,10 @@ module lao_ifm_out
     output logic [7:0] out_q,
     output logic       out_strobe,
 
-    // TAGGED SAMPLES LEAVING, IN THE CYCLE OF THEIR out_valid
-    output logic apply_done,
+    // TAGGED SAMPLES LEAVING
+    output logic apply_done,    // in the cycle of the sample's out_valid
     output logic command_done,
-    output logic snapshot,
+    output logic snapshot,      // one cycle later, with the counts of the window complete
 
     // WINDOW COUNTS AND EVENTS
     output logic [STATW-1:0] clip_hold,
@@ -40,57 +40,56 @@ module lao_ifm_out
   );
 
   // GAIN
-  // The sample is multiplied by the active and by the staged gain, and the apply tag picks one of
-  // the two sums, so that the tag does not reach the multiplier inputs. The rounding constant is
-  // added in each multiplier's own sum, which keeps the variable shift of the next cycle short.
-  function automatic logic signed [RW-1:0] scaled(input logic signed [XW-1:0] x,
-                                                  input out_cfg_t g);
-    logic signed [8:0] mant;
-    mant = signed'({1'b0, g.mant});
-    return RW'(VW'(x) * VW'(mant)) + (RW'(1) <<< (g.shift - 5'd1));
-  endfunction
-
+  // The apply tag picks the gain in the first cycle, so that it does not reach the multiplier.
+  // The rounding constant is added in the multiplier's own sum, which keeps the variable shift of
+  // the next cycle short.
   out_cfg_t                active;
   out_cfg_t                gain;
   logic                    s1_valid;
   tags_t                   s1_tags;
-  logic        [      4:0] s1_shift;
-  logic signed [   RW-1:0] s1_re;
-  logic signed [   RW-1:0] s1_im;
-  logic signed [   RW-1:0] staged_re;
-  logic signed [   RW-1:0] staged_im;
-  logic signed [   RW-1:0] active_re;
-  logic signed [   RW-1:0] active_im;
+  out_cfg_t                s1_gain;
+  sample_t                 s1_x;
+  logic signed [      8:0] s1_mant;
+  logic                    s2_valid;
+  tags_t                   s2_tags;
+  logic        [      4:0] s2_shift;
+  logic signed [   RW-1:0] s2_re;
+  logic signed [   RW-1:0] s2_im;
 
-  assign gain      = up.tags.apply ? staged_cfg : active;
-  assign staged_re = scaled(up.data.re, staged_cfg);
-  assign staged_im = scaled(up.data.im, staged_cfg);
-  assign active_re = scaled(up.data.re, active);
-  assign active_im = scaled(up.data.im, active);
+  assign gain    = up.tags.apply ? staged_cfg : active;
+  assign s1_mant = signed'({1'b0, s1_gain.mant});
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       active   <= RESET_CFG.gain;
       s1_valid <= 1'b0;
       s1_tags  <= '0;
+      s2_valid <= 1'b0;
+      s2_tags  <= '0;
     end else begin
       s1_valid <= up.valid;
+      s2_valid <= s1_valid;
       if (up.valid) begin
         active  <= gain;
         s1_tags <= up.tags;
       end
+      if (s1_valid) s2_tags <= s1_tags;
     end
   end
 
   always_ff @(posedge clk) begin
     if (up.valid) begin
-      s1_shift <= gain.shift;
-      s1_re    <= up.tags.apply ? staged_re : active_re;
-      s1_im    <= up.tags.apply ? staged_im : active_im;
+      s1_gain <= gain;
+      s1_x    <= up.data;
+    end
+    if (s1_valid) begin
+      s2_shift <= s1_gain.shift;
+      s2_re    <= RW'(VW'(s1_x.re) * VW'(s1_mant)) + (RW'(1) <<< (s1_gain.shift - 5'd1));
+      s2_im    <= RW'(VW'(s1_x.im) * VW'(s1_mant)) + (RW'(1) <<< (s1_gain.shift - 5'd1));
     end
   end
 
-  // ROUNDING AND SATURATION
+  // ROUNDING, SATURATION AND PORT
   function automatic logic signed [7:0] sat8(input logic signed [RW-1:0] v);
     if (v > RW'(127)) return 8'sd127;
     if (v < -RW'(128)) return -8'sd128;
@@ -100,72 +99,55 @@ module lao_ifm_out
   logic signed [RW-1:0] rounded_re;
   logic signed [RW-1:0] rounded_im;
   logic                 clip_now;
-  logic                 s2_valid;
-  tags_t                s2_tags;
-  logic                 s2_clip;
-  logic signed [   7:0] s2_re;
-  logic signed [   7:0] s2_im;
+  logic                 s3_win_end;
+  logic                 s3_clip;
 
-  assign rounded_re = s1_re >>> s1_shift;
-  assign rounded_im = s1_im >>> s1_shift;
+  assign rounded_re = s2_re >>> s2_shift;
+  assign rounded_im = s2_im >>> s2_shift;
   assign clip_now   = rounded_re != RW'(sat8(rounded_re)) || rounded_im != RW'(sat8(rounded_im));
 
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) begin
-      s2_valid <= 1'b0;
-      s2_tags  <= '0;
-      s2_clip  <= 1'b0;
-    end else begin
-      s2_valid <= s1_valid;
-      if (s1_valid) begin
-        s2_tags <= s1_tags;
-        s2_clip <= clip_now;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_re <= sat8(rounded_re);
-      s2_im <= sat8(rounded_im);
-    end
-  end
-
-  // PORT AND PULSES
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       out_valid    <= 1'b0;
       out_strobe   <= 1'b0;
       apply_done   <= 1'b0;
       command_done <= 1'b0;
-      snapshot     <= 1'b0;
       clip_event   <= 1'b0;
+      s3_win_end   <= 1'b0;
+      s3_clip      <= 1'b0;
     end else begin
       out_valid    <= s2_valid;
       out_strobe   <= s2_valid && s2_tags.mark;
       apply_done   <= s2_valid && s2_tags.apply;
       command_done <= s2_valid && s2_tags.command;
-      snapshot     <= s2_valid && s2_tags.win_end;
-      clip_event   <= s2_valid && s2_clip;
+      clip_event   <= s2_valid && clip_now;
+      s3_win_end   <= s2_valid && s2_tags.win_end;
+      s3_clip      <= s2_valid && clip_now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      out_i <= s2_re;
-      out_q <= s2_im;
+      out_i <= sat8(rounded_re);
+      out_q <= sat8(rounded_im);
     end
   end
 
   // CLIP COUNT AND OUTPUT POWER
-  logic signed [  15:0] square_re;
-  logic signed [  15:0] square_im;
-  logic        [  15:0] power;
+  // The counts take the sample from the port flops in the cycle after it leaves, and the snapshot
+  // pulse follows them by that cycle, so the register file loads the completed counts.
+  logic signed [     15:0] square_re;
+  logic signed [     15:0] square_im;
+  logic        [     15:0] power;
   logic        [STATW-1:0] clip_count;
   logic        [STATW-1:0] power_sum;
+  logic signed [      7:0] port_re;
+  logic signed [      7:0] port_im;
 
-  assign square_re = s2_re * s2_re;
-  assign square_im = s2_im * s2_im;
+  assign port_re   = out_i;
+  assign port_im   = out_q;
+  assign square_re = port_re * port_re;
+  assign square_im = port_im * port_im;
   assign power     = 16'(square_re) + 16'(square_im);
 
   always_ff @(posedge clk) begin
@@ -174,15 +156,19 @@ module lao_ifm_out
       power_sum      <= '0;
       clip_hold      <= '0;
       out_power_hold <= '0;
-    end else if (s2_valid) begin
-      if (s2_tags.win_end) begin
-        clip_count     <= '0;
-        power_sum      <= '0;
-        clip_hold      <= clip_count + STATW'(s2_clip);
-        out_power_hold <= power_sum + STATW'(power);
-      end else begin
-        clip_count <= clip_count + STATW'(s2_clip);
-        power_sum  <= power_sum + STATW'(power);
+      snapshot       <= 1'b0;
+    end else begin
+      snapshot <= s3_win_end;
+      if (out_valid) begin
+        if (s3_win_end) begin
+          clip_count     <= '0;
+          power_sum      <= '0;
+          clip_hold      <= clip_count + STATW'(s3_clip);
+          out_power_hold <= power_sum + STATW'(power);
+        end else begin
+          clip_count <= clip_count + STATW'(s3_clip);
+          power_sum  <= power_sum + STATW'(power);
+        end
       end
     end
   end

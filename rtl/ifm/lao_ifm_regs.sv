@@ -424,8 +424,9 @@ module lao_ifm_regs
   end
 
   // SNAPSHOTS
-  // The holds of every unit are stable for at least LOOKAHEAD samples after the window-end sample
-  // has passed, so all counts are loaded in the cycle after it leaves the output.
+  // The output stage pulses snapshot in the cycle after the window-end sample leaves, once its own
+  // counts are complete. The holds of the other units have been stable since that sample passed
+  // them and stay so for far longer than the pipeline, so all counts are loaded at once.
   logic [STATW-1:0]                snap_seq;
   logic [STATW-1:0]                snap_in_power;
   logic [STATW-1:0]                snap_out_power;
