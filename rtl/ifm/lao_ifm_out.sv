@@ -40,24 +40,32 @@ module lao_ifm_out
   );
 
   // GAIN
-  // The apply tag picks the gain in the first cycle, so that it does not reach the multiplier.
-  // The rounding constant is added in the multiplier's own sum, which keeps the variable shift of
-  // the next cycle short.
+  // The apply tag picks the gain in the first cycle, which also forms the products of the sample
+  // with the two nibbles of the mantissa. The second cycle adds them with the rounding constant,
+  // so that the variable shift of the third cycle starts from a flop.
+  localparam int unsigned PW = XW + 5;  // stream part times an unsigned nibble
+
   out_cfg_t                active;
   out_cfg_t                gain;
+  logic signed [      4:0] nibble_lo;
+  logic signed [      4:0] nibble_hi;
   logic                    s1_valid;
   tags_t                   s1_tags;
-  out_cfg_t                s1_gain;
-  sample_t                 s1_x;
-  logic signed [      8:0] s1_mant;
+  logic        [      4:0] s1_shift;
+  logic signed [   RW-1:0] s1_half;
+  logic signed [   PW-1:0] s1_lo_re;
+  logic signed [   PW-1:0] s1_lo_im;
+  logic signed [   PW-1:0] s1_hi_re;
+  logic signed [   PW-1:0] s1_hi_im;
   logic                    s2_valid;
   tags_t                   s2_tags;
   logic        [      4:0] s2_shift;
   logic signed [   RW-1:0] s2_re;
   logic signed [   RW-1:0] s2_im;
 
-  assign gain    = up.tags.apply ? staged_cfg : active;
-  assign s1_mant = signed'({1'b0, s1_gain.mant});
+  assign gain      = up.tags.apply ? staged_cfg : active;
+  assign nibble_lo = signed'({1'b0, gain.mant[3:0]});
+  assign nibble_hi = signed'({1'b0, gain.mant[7:4]});
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -79,13 +87,17 @@ module lao_ifm_out
 
   always_ff @(posedge clk) begin
     if (up.valid) begin
-      s1_gain <= gain;
-      s1_x    <= up.data;
+      s1_shift <= gain.shift;
+      s1_half  <= RW'(1) <<< (gain.shift - 5'd1);
+      s1_lo_re <= PW'(up.data.re) * PW'(nibble_lo);
+      s1_lo_im <= PW'(up.data.im) * PW'(nibble_lo);
+      s1_hi_re <= PW'(up.data.re) * PW'(nibble_hi);
+      s1_hi_im <= PW'(up.data.im) * PW'(nibble_hi);
     end
     if (s1_valid) begin
-      s2_shift <= s1_gain.shift;
-      s2_re    <= RW'(VW'(s1_x.re) * VW'(s1_mant)) + (RW'(1) <<< (s1_gain.shift - 5'd1));
-      s2_im    <= RW'(VW'(s1_x.im) * VW'(s1_mant)) + (RW'(1) <<< (s1_gain.shift - 5'd1));
+      s2_shift <= s1_shift;
+      s2_re    <= (RW'(s1_hi_re) <<< 4) + RW'(s1_lo_re) + s1_half;
+      s2_im    <= (RW'(s1_hi_im) <<< 4) + RW'(s1_lo_im) + s1_half;
     end
   end
 
