@@ -309,6 +309,13 @@ int main(int argc, char** argv) {
   expect(bench.write(LAO_IFM_CTRL, LAO_IFM_CTRL_APPLY) == RESP_OKAY, "second apply", 0, 0);
   staged = ifm::clamp_cfg(words, num_notch, lookahead);
   run(5000, true);
+
+  // The third apply sets the largest gain, so that most samples clip.
+  words.out_gain = LAO_IFM_OUT_GAIN_WORD(255, 7);
+  expect(bench.write(LAO_IFM_OUT_GAIN, words.out_gain) == RESP_OKAY, "OUT_GAIN write", 0, 0);
+  expect(bench.write(LAO_IFM_CTRL, LAO_IFM_CTRL_APPLY) == RESP_OKAY, "third apply", 0, 0);
+  staged = ifm::clamp_cfg(words, num_notch, lookahead);
+  run(1000, true);
   for (int n = 0; n < 60; ++n) bench.tick();
 
   // OUTPUT AGAINST THE MODEL
@@ -370,12 +377,13 @@ int main(int argc, char** argv) {
                 compared);
     return 1;
   }
-  uint32_t hits = 0, blanked = 0;
+  uint32_t hits = 0, blanked = 0, clips = 0;
   for (const auto& snap : snaps) {
     hits += snap.hits;
     blanked += snap.blanked;
+    clips += snap.clip;
   }
   std::printf("PASS ifm-regs-smoke seed %d: %zu samples compared, %zu snapshots, %u hits, "
-              "%u blanked\n", seed, compared, snaps.size(), hits, blanked);
+              "%u blanked, %u clipped\n", seed, compared, snaps.size(), hits, blanked, clips);
   return 0;
 }
