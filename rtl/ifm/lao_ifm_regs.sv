@@ -283,7 +283,9 @@ module lao_ifm_regs
 
   // APPLY AND STAGE COMMAND
   // Both are decided at acceptance, so the pending bits read set from the next edge and the tag can
-  // reach the input stage in time for a sample three edges later.
+  // reach the input stage in time for a sample three edges later. The staged copies are taken one
+  // cycle later from the registered write, which keeps the wide enables off the port paths. No
+  // shadow write lands in that cycle, because writes are accepted one at a time.
   logic                       apply_pending;
   logic                       command_pending;
   logic                       whole;
@@ -318,18 +320,14 @@ module lao_ifm_regs
     end else begin
       apply_go   <= apply_take;
       command_go <= command_take;
-      if (apply_take) begin
-        apply_pending <= 1'b1;
-        staged_cfg    <= shadow_cfg;
-      end else if (apply_done) begin
-        apply_pending <= 1'b0;
-      end
-      if (command_take) begin
-        command_pending <= 1'b1;
-        staged_cmd      <= '{stage: cmd_stage, op: cmd_op_e'(cmd_op),
-                             seed_re: shadow[S_SEED_RE][ZW-1:0], seed_im: shadow[S_SEED_IM][ZW-1:0]};
-      end else if (command_done) begin
-        command_pending <= 1'b0;
+      if (apply_take) apply_pending <= 1'b1;
+      else if (apply_done) apply_pending <= 1'b0;
+      if (command_take) command_pending <= 1'b1;
+      else if (command_done) command_pending <= 1'b0;
+      if (apply_go) staged_cfg <= shadow_cfg;
+      if (command_go) begin
+        staged_cmd <= '{stage: write_data[1:0], op: cmd_op_e'(write_data[6:4]),
+                        seed_re: shadow[S_SEED_RE][ZW-1:0], seed_im: shadow[S_SEED_IM][ZW-1:0]};
       end
     end
   end
@@ -384,17 +382,26 @@ module lao_ifm_regs
   logic [         3:0] sticky_set;
   logic [        31:0] overrun_count;
   logic [        31:0] overrun_base;
+  logic                overrun_late;
+
+  // The input stage reports a drop in the cycle after its edge, and the drop is counted one edge
+  // later still. A write accepted at the edge of the drop then lands together with it, so the
+  // drop is kept, as it is for a W1C of the overrun flags.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) overrun_late <= 1'b0;
+    else overrun_late <= overrun_event;
+  end
 
   assign irq_set = {
     snapshot,
     |sat_event,
-    overrun_event,
+    overrun_late,
     clip_event,
     duty_event,
     |disengage_event,
     |engage_event
   };
-  assign sticky_set = {duty_event, clip_event, |sat_event, overrun_event};
+  assign sticky_set = {duty_event, clip_event, |sat_event, overrun_late};
   assign overrun_base = wr_overrun ? 32'h0 : overrun_count;
 
   always_ff @(posedge clk) begin
@@ -411,14 +418,15 @@ module lao_ifm_regs
       irq_status <= (irq_status & ~(wr_irq_status ? write_bits[IRQ_BITS-1:0] : '0)) |
                     irq_set;
       sticky <= (sticky & ~(wr_sticky ? write_bits[3:0] : 4'h0)) | sticky_set;
-      overrun_count <= overrun_base + 32'(overrun_event && overrun_base != '1);
+      overrun_count <= overrun_base + 32'(overrun_late && overrun_base != '1);
       irq <= |(irq_status & irq_enable);
     end
   end
 
   // SNAPSHOTS
-  // The holds of every unit are stable for at least LOOKAHEAD samples after the window-end sample
-  // has passed, so all counts are loaded in the cycle after it leaves the output.
+  // The output stage pulses snapshot in the cycle after the window-end sample leaves, once its own
+  // counts are complete. The holds of the other units have been stable since that sample passed
+  // them and stay so for far longer than the pipeline, so all counts are loaded at once.
   logic [STATW-1:0]                snap_seq;
   logic [STATW-1:0]                snap_in_power;
   logic [STATW-1:0]                snap_out_power;
@@ -561,7 +569,9 @@ module lao_ifm_regs
         for (int k = 0; k < NUM_NOTCH; k++) begin
           if (read_word_addr == A_SNAP_SAT + 10'(k)) read_value = snap_sat[k];
           if (read_word_addr == A_STAGE + 10'(4 * k)) read_value = 32'(signed'(zero_re[k]));
-          if (read_word_addr == A_STAGE + 10'(4 * k + 1)) read_value = 32'(signed'(z_im_capture[k]));
+          if (read_word_addr == A_STAGE + 10'(4 * k + 1)) begin
+            read_value = 32'(signed'(z_im_capture[k]));
+          end
           if (read_word_addr == A_STAGE + 10'(4 * k + 2)) begin
             read_value = {zero_mag[k], 14'h0, frozen[k], engaged[k]};
           end

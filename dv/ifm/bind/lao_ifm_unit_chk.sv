@@ -79,7 +79,7 @@ module lao_ifm_cascade_chk
   always_ff @(posedge clk) begin
     rst_d1 <= rst_n;
     rst_d2 <= rst_d1;
-    if (!rst_n) reset_done <= 1'b1;
+    if (rst_d2 === 1'b0) reset_done <= 1'b1;
   end
 
   assign alive = reset_done && rst_d2 === 1'b1;
@@ -107,7 +107,8 @@ module lao_ifm_cascade_chk
     $past(up_engaged, LAT_NOTCH));
 
   a_disengage_resets_later :
-  assert property (@(posedge clk) live > LAT_NOTCH && down_valid && last_engaged && !down_engaged |->
+  assert property (@(posedge clk) live > LAT_NOTCH && down_valid && last_engaged &&
+    !down_engaged |->
     down_reset);
 
 endmodule
