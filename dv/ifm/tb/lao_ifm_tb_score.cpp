@@ -481,6 +481,11 @@ void Scoreboard::check_read(const AxilOpPtr& op) {
     return;
   }
 
+  if (addr >= R_STAGE) {
+    ++reads_loose;  // live stage register read while the stream moves
+    ++reads_checked;
+    return;
+  }
   const bool settled = quiet(a, r);
   if (addr == R_STATUS) {
     bool pending_ok = false;

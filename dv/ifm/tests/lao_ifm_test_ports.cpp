@@ -11,8 +11,6 @@ IFM_TEST(test_duty, "ifm-top-duty") {
   stimulus->pulse_length = 40;
   stimulus->pulse_amplitude = 100;
   use(bench, stimulus);
-  bench.samples.spacing = 3;
-  bench.samples.strobe_probability = 0.005;
 
   // fixed threshold at 30 input LSB, windows of 256 output samples with at most 40 blanked
   bench.write(R_BLANK_CFG, blank_cfg(true, true, 4, 0x50));
@@ -21,6 +19,8 @@ IFM_TEST(test_duty, "ifm-top-duty") {
   bench.write(R_DUTY_CFG, 8u | (40u << 8));
   bench.write(R_STAT_CFG, 9);
   apply(bench);
+  bench.samples.spacing = 3;
+  bench.samples.strobe_probability = 0.005;
 
   bool limited_seen = false;
   for (int round = 0; round < 40; ++round) {
@@ -58,8 +58,6 @@ IFM_TEST(test_saturation, "ifm-top-saturation") {
   stimulus->noise = 1;
   stimulus->flip_period = 2500;
   use(bench, stimulus);
-  bench.samples.spacing = 3;
-  bench.samples.strobe_probability = 0.003;
 
   bench.write(R_NOTCH_CFG, notch_cfg(10, 20, 15, bench.num_notch));
   bench.write(R_NOTCH_THR, 0x1000u | (0x0800u << 16));
@@ -67,6 +65,9 @@ IFM_TEST(test_saturation, "ifm-top-saturation") {
   bench.write(R_STAT_CFG, 10);
   bench.write(R_BLANK_CFG, blank_cfg(false, true, 4, 0x50));
   apply(bench);
+  bench.samples.spacing = 3;
+  bench.samples.strobe_probability = 0.003;
+  wait_status_clear(bench, 1);
   const double frequencies[] = {0.05, -0.15, 0.05, -0.15};
   for (int k = 0; k < bench.num_notch; ++k) {
     seed(bench, k, 0.999 * std::cos(2 * M_PI * frequencies[k]), 0.999 * std::sin(2 * M_PI * frequencies[k]));
@@ -106,9 +107,11 @@ IFM_TEST(test_reset, "ifm-top-reset") {
 
   uint64_t first_access_checked = 0;
   for (int round = 0; round < 40; ++round) {
+    bench.samples.spacing = 0;
     bench.write(R_STAT_CFG, 8);
     bench.write(R_OUT_GAIN, 150u | (13u << 8));
-    bench.axil.post_write(R_CTRL, 1);
+    bench.write(R_CTRL, 1);
+    bench.samples.spacing = 3;
     stream_for(bench, 300 + bench.rng() % 300);
 
     // back-to-back transfers into the reset, so that some complete at E0
@@ -122,6 +125,8 @@ IFM_TEST(test_reset, "ifm-top-reset") {
     bench.set_reset(true);
     bench.run(3 + bench.rng() % 4);
     bench.set_reset(false);
+    // every other round the samples run on through the exit, so that sample 0 is taken at E2
+    if (round % 2 == 1) bench.samples.spacing = 0;
 
     // an access presented in the first cycle after the reset
     AxilOpPtr first = bench.axil.post_read(R_ID);
@@ -205,7 +210,7 @@ IFM_TEST(test_overrun, "ifm-top-overrun") {
   bench.samples.overrun_probability = 0.2;
   bench.samples.strobe_probability = 0.01;
 
-  for (int round = 0; round < 400 && (round < 40 || bench.score.clear_at_drop == 0); ++round) {
+  for (int round = 0; round < 400 && (round < 80 || bench.score.clear_at_drop == 0); ++round) {
     bench.write(R_OVERRUN_COUNT, uint32_t(bench.rng()));
     bench.write(R_IRQ_STATUS, IRQ_OVERRUN);
     bench.write(R_STICKY, STICKY_OVERRUN);

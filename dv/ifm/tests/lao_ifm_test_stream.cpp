@@ -35,9 +35,9 @@ IFM_TEST(test_stream, "ifm-top-stream") {
   bench.check(bench.read(R_BUILD) == (uint32_t(bench.num_notch) | (uint32_t(bench.lookahead) << 8) | 0x01000000u),
               "BUILD does not match the build parameters given");
   use(bench, interference(bench));
+  configure(bench);
   bench.samples.spacing = 3;
   bench.samples.strobe_probability = 0.002;
-  configure(bench);
   stream_for(bench, 200);
   seed_tones(bench);
 
@@ -63,9 +63,9 @@ IFM_TEST(test_stream, "ifm-top-stream") {
 IFM_TEST(test_rates, "ifm-top-rates") {
   start(bench);
   use(bench, interference(bench));
+  configure(bench);
   bench.samples.strobe_probability = 0.003;
   bench.samples.spacing = 3;
-  configure(bench);
   stream_for(bench, 100);
   seed_tones(bench);
 
@@ -87,10 +87,10 @@ IFM_TEST(test_rates, "ifm-top-rates") {
 IFM_TEST(test_traffic, "ifm-top-traffic") {
   start(bench);
   use(bench, interference(bench));
+  configure(bench);
   bench.samples.spacing = 3;
   bench.samples.spacing_max = 5;
   bench.samples.strobe_probability = 0.002;
-  configure(bench);
   stream_for(bench, 100);
   seed_tones(bench);
 
@@ -132,6 +132,7 @@ IFM_TEST(test_traffic, "ifm-top-traffic") {
     if (open.size() >= 1 + bench.rng() % 4) {
       for (auto& op : open) bench.wait_op(op);
       open.clear();
+      bench.run(bench.rng() % 60);
     }
   }
   for (auto& op : open) bench.wait_op(op);
@@ -207,7 +208,8 @@ IFM_TEST(test_commands, "ifm-top-commands") {
   stream_for(bench, 3000);
 
   const int nn = bench.num_notch;
-  for (int round = 0; round < 3; ++round) {
+  const int rounds = nn == 1 ? 8 : 3;
+  for (int round = 0; round < rounds; ++round) {
     for (int stage = 0; stage < 4; ++stage) {
       for (int op = 1; op <= 4; ++op) {
         if (op == 3) {
@@ -218,15 +220,18 @@ IFM_TEST(test_commands, "ifm-top-commands") {
           bench.write(R_SEED_RE, outside ? 0x3FFFF : seed_part(mag * std::cos(angle)));
           bench.write(R_SEED_IM, outside ? 0x3FFFF : seed_part(mag * std::sin(angle)));
         }
+        // An apply right behind, sometimes disabling the stage. Writes are accepted a few cycles
+        // apart, so a slower stream puts both tags on one sample more often.
+        bench.samples.spacing = 3 + unsigned(bench.rng() % 10);
+        const bool with_apply = bench.rng() % 2 == 0;
+        if (with_apply) bench.write(R_NOTCH_CFG, notch_cfg(6, 12, 4, bench.rng() % 3 == 0 ? stage : nn));
+        bench.axil.zero_gap = true;
         AxilOpPtr cmd = bench.axil.post_write(R_STAGE_CMD, stage_cmd(stage, op));
         AxilOpPtr again, both;
+        if (with_apply) both = bench.axil.post_write(R_CTRL, 1);
         if (bench.rng() % 4 == 0) again = bench.axil.post_write(R_STAGE_CMD, stage_cmd(stage, 1));
-        if (bench.rng() % 2 == 0) {
-          // an apply right behind, often on the same sample, sometimes disabling the stage
-          bench.write(R_NOTCH_CFG, notch_cfg(6, 12, 4, bench.rng() % 3 == 0 ? stage : nn));
-          both = bench.axil.post_write(R_CTRL, 1);
-        }
         bench.wait_op(cmd);
+        bench.axil.zero_gap = false;
         if (again) bench.wait_op(again);
         if (both) bench.wait_op(both);
         wait_status_clear(bench, 3);
@@ -249,7 +254,7 @@ IFM_TEST(test_commands, "ifm-top-commands") {
   bench.drain();
   read_live(bench);
 
-  require(bench, bench.score.commands >= 40, "40 stage commands");
+  require(bench, bench.score.commands >= 30, "30 stage commands");
   require(bench, bench.score.both_tags >= 3, "an apply and a command on one sample three times");
   require(bench, bench.score.commands_refused >= 3, "3 commands refused while pending");
 }

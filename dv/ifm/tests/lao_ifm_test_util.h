@@ -86,9 +86,10 @@ inline void wait_status_clear(Bench& bench, uint32_t bits, uint64_t limit = 4000
   bench.check(false, "STATUS bits 0x%x still set after %llu cycles", bits, (unsigned long long)limit);
 }
 
+// With the stream stopped the apply waits for its sample, and the stream start takes it.
 inline void apply(Bench& bench) {
   bench.write(R_CTRL, 1);
-  wait_status_clear(bench, 1);
+  if (bench.samples.spacing > 0) wait_status_clear(bench, 1);
 }
 
 inline void seed(Bench& bench, int stage, double re, double im) {
