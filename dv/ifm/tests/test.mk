@@ -18,7 +18,8 @@ test-ifm-model:
 IFM_TOP_TESTS := ifm-top-stream ifm-top-rates ifm-top-traffic ifm-top-apply ifm-top-commands \
                  ifm-top-duty ifm-top-saturation ifm-top-reset ifm-top-strobe ifm-top-overrun \
                  ifm-top-access
-IFM_MIN_TESTS := ifm-top-min-stream ifm-top-min-access ifm-top-min-commands
+IFM_MIN_TESTS := ifm-top-min-stream ifm-top-min-access ifm-top-min-commands ifm-top-min-reset \
+                 ifm-top-min-duty ifm-top-min-strobe
 TESTS += $(IFM_TOP_TESTS) $(IFM_MIN_TESTS)
 
 IFM_TB_PLUSARGS_ifm_default := +num_notch=4 +lookahead=128
@@ -64,3 +65,4 @@ endef
 
 $(foreach t,$(IFM_TOP_TESTS),$(eval $(call ifm_top_test,ifm_default,$(t),$(t))))
 $(foreach t,$(IFM_MIN_TESTS),$(eval $(call ifm_top_test,ifm_min,$(t),$(subst -min,,$(t)))))
+include $(ROOT)/dv/ifm/coverage/coverage.mk
