@@ -116,6 +116,9 @@ class AxilMaster {
   int aw_gap_ = 0, w_gap_ = 0, ar_gap_ = 0;
   bool aw_valid_ = false, w_valid_ = false, ar_valid_ = false;
   bool bready_ = false, rready_ = false;
+  bool b_held_ = false, r_held_ = false;  // valid seen without ready at the last edge
+  uint8_t held_bresp_ = 0, held_rresp_ = 0;
+  uint32_t held_rdata_ = 0;
   int gap();
 };
 

@@ -114,6 +114,23 @@ void AxilMaster::sample(Vlao_ifm_top* dut, uint64_t edge) {
     }
   }
 
+  // a response stays on its channel, unchanged, until it is taken
+  if (!bench_.in_reset() && bench_.ever_reset) {
+    if (b_held_) {
+      bench_.check(dut->s_axil_bvalid && dut->s_axil_bresp == held_bresp_,
+                   "edge %llu: write response dropped or changed before bready", (unsigned long long)edge);
+    }
+    if (r_held_) {
+      bench_.check(dut->s_axil_rvalid && dut->s_axil_rresp == held_rresp_ && dut->s_axil_rdata == held_rdata_,
+                   "edge %llu: read data dropped or changed before rready", (unsigned long long)edge);
+    }
+  }
+  b_held_ = dut->s_axil_bvalid && !bready_ && !bench_.in_reset();
+  held_bresp_ = dut->s_axil_bresp;
+  r_held_ = dut->s_axil_rvalid && !rready_ && !bench_.in_reset();
+  held_rresp_ = dut->s_axil_rresp;
+  held_rdata_ = dut->s_axil_rdata;
+
   if (bready_ && dut->s_axil_bvalid && bench_.ever_reset) {
     if (b_queue_.empty()) {
       bench_.check(false, "write response with no write accepted");

@@ -50,7 +50,10 @@ IFM_TEST(test_duty, "ifm-top-duty") {
 
 // SATURATION IN THE NOTCH STAGES AND AT THE OUTPUT
 // Tones seeded in every stage with a long pole, then flipped in phase, drive each stage's output
-// to about twice its input; the output gain is raised until the output clips.
+// to about twice its input, and the output gain is raised until the output clips. The notch
+// clamps are not reached from 8-bit samples: y stays within about twice the largest input (23,000
+// of 32,767) and x1 within 2^r times it, so the saturation counts are compared at zero here and
+// the clamps themselves are left to the notch unit test and the model checks.
 IFM_TEST(test_saturation, "ifm-top-saturation") {
   start(bench);
   auto stimulus = std::make_shared<Stimulus>(bench.rng());
