@@ -12,6 +12,9 @@
 #include "Vtb_ifm_blank.h"
 #include "lao_ifm_model.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_LOOKAHEAD
 #define TB_LOOKAHEAD 128
@@ -39,6 +42,7 @@ struct Reached {
   long outputs = 0, fill_outputs = 0, marks = 0, blanked = 0, hits = 0, duty_events = 0;
   long applies = 0, pre_max = 0, post_zero = 0, post_max = 0, fixed = 0, disabled = 0;
   long limited = 0, resets = 0, marks_lost = 0, window_ends = 0, extremes = 0, warm_edges = 0;
+  long wrap_points = 0;
 };
 
 // NOISE AND PULSES
@@ -104,9 +108,9 @@ class Stimulus {
 // HARNESS
 class Harness {
  public:
-  Harness(VerilatedContext* context, uint64_t seed, long samples)
+  Harness(VerilatedContext* context, uint64_t seed, long samples, bool long_run)
       : context_(context), dut_(new Vtb_ifm_blank{context}), rng_(seed), stimulus_(rng_),
-        model_(kLookahead), samples_(samples), seed_(seed) {}
+        model_(kLookahead), samples_(samples), seed_(seed), long_run_(long_run) {}
 
   ~Harness() { dut_->final(); }
 
@@ -136,6 +140,7 @@ class Harness {
   ifm::BlankCfg staged_;
   long samples_;
   uint64_t seed_;
+  bool long_run_;  // no reset before the sample count since reset passes 2^17
 
   std::deque<Record> records_;
   std::deque<bool> line_marks_;  // marks of the samples in the line
@@ -214,9 +219,12 @@ void Harness::present(int64_t edge) {
   ifm::Sample s;
   s.x = stimulus_.next(extreme);
 
-  // strong samples around the last warm-up sample, where a hit first counts
+  // strong samples around the last warm-up sample, where a hit first counts, and past the point
+  // where a sample count of 17 bits would wrap
   const int64_t warm_end = int64_t(1) << model_.detect_cfg().floor_shift;
-  if (step_ >= warm_end - 2 && step_ <= warm_end + 1) {
+  const bool wrap_point = step_ >= (1 << 17) && step_ < (1 << 17) + 24;
+  reached_.wrap_points += wrap_point;
+  if ((step_ >= warm_end - 2 && step_ <= warm_end + 1) || wrap_point) {
     s.x.re = int32_t(pick(16000, 32767)) * (chance(0.5) ? 1 : -1);
     s.x.im = int32_t(pick(0, 32767)) - 16384;
     ++reached_.warm_edges;
@@ -350,8 +358,8 @@ int Harness::run() {
   staged_ = ifm::BlankCfg();
   staged_.pre = std::min<uint32_t>(staged_.pre, uint32_t(kLookahead - 1));
   drive_cfg();
-  next_reset_ = 8000 + int64_t(rng_() % 40000);
-  const long reset_every = std::max(20000L, samples_ / 4);
+  next_reset_ = long_run_ ? 900000 : 8000 + int64_t(rng_() % 40000);
+  const long reset_every = long_run_ ? 20000L : std::max(20000L, samples_ / 4);
 
   int64_t edge = 0;
   for (; taken_ < samples_ || !records_.empty(); ++edge) {
@@ -405,12 +413,14 @@ int Harness::run() {
       {reached_.fixed, 1},         {reached_.disabled, 1},
       {reached_.limited, 100},     {reached_.resets, 2},
       {reached_.window_ends, 10},  {reached_.extremes, 2},
-      {reached_.marks_lost, 1},    {reached_.warm_edges, 4}};
+      {reached_.marks_lost, 1},    {reached_.warm_edges, 4},
+      {reached_.wrap_points, long_run_ ? 24 : 0}};
   const char* names[] = {"outputs", "fill outputs", "marks", "blanked", "hits", "duty events",
                          "applies", "pre at LOOKAHEAD - 1", "post 0", "post 4095", "fixed mode",
                          "enable off", "limited samples", "resets", "window ends",
                          "full-scale parts", "marks lost to reset",
-                         "strong samples at the end of warm-up"};
+                         "strong samples at the end of warm-up",
+                         "samples past 2^17 since reset"};
   int unreached = 0;
   for (size_t k = 0; k < sizeof(names) / sizeof(names[0]); ++k) {
     if (required[k][0] < required[k][1]) {
@@ -452,10 +462,14 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   const uint64_t seed = plusarg(argc, argv, "seed", 1);
   const long samples = long(plusarg(argc, argv, "samples", 120000));
+  const bool long_run = plusarg(argc, argv, "long", 0) != 0;
   int rc;
   {
-    Harness harness(context.get(), seed, samples);
+    Harness harness(context.get(), seed, samples, long_run);
     rc = harness.run();
   }
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
   return rc;
 }

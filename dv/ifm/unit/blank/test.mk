@@ -3,6 +3,7 @@ TESTS += ifm-blank
 IFM_BLANK_DIR     := $(ROOT)/dv/ifm/unit/blank
 IFM_BLANK_BUILD   := $(BUILD)/ifm-blank
 IFM_BLANK_SAMPLES ?= 120000
+IFM_BLANK_LONG    ?= 200000
 IFM_BLANK_SOURCES := $(RTL_DIR)/common/lao_reset.sv $(RTL_DIR)/ifm/lao_ifm_pkg.sv \
                      $(RTL_DIR)/ifm/lao_ifm_stream_if.sv $(wildcard $(RTL_DIR)/ifm/lao_ifm_blank*.sv) \
                      $(ROOT)/dv/ifm/bind/lao_ifm_blank_chk.sv \
@@ -14,21 +15,22 @@ ifm_blank_flags = -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial 
   -GLOOKAHEAD=$(1) -CFLAGS "-std=c++17 -O1 -I$(ROOT)/dv/ifm/model -DTB_LOOKAHEAD=$(1)" \
   $(IFM_BLANK_SOURCES)
 
-# ifm_blank_run(DIR,SEED): from a random start state
+# ifm_blank_run(DIR,SEED,SAMPLES[,ARGS]): from a random start state
 define ifm_blank_run
 	cd $(1) && timeout $(SIM_TIMEOUT) ./Vtb_ifm_blank +seed=$(2) +verilator+seed+$(2) \
-	  +verilator+rand+reset+2 +samples=$(IFM_BLANK_SAMPLES) 2>&1 | tee run_$(2).log
+	  +verilator+rand+reset+2 +samples=$(3) $(4) 2>&1 | tee run_$(2).log
 	grep -q '^PASS ifm-blank' $(1)/run_$(2).log
 endef
 
 # Both look-ahead builds run in the simulator, and the short one also under Verilator, which
-# counts line and branch coverage.
+# counts line and branch coverage. The first run goes past 2^17 samples before its first reset in
+# the stream.
 .PHONY: test-ifm-blank
 test-ifm-blank:
 	rm -rf $(IFM_BLANK_BUILD)
 	$(call sim_cpp_build,$(IFM_BLANK_BUILD)/la128,tb_ifm_blank,$(call ifm_blank_flags,128))
-	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la128,1)
+	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la128,1,$(IFM_BLANK_LONG),+long=1)
 	$(call sim_cpp_build,$(IFM_BLANK_BUILD)/la16,tb_ifm_blank,$(call ifm_blank_flags,16))
-	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la16,2)
+	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la16,2,$(IFM_BLANK_SAMPLES))
 	$(call vl_cpp_build,$(IFM_BLANK_BUILD)/la16-vl,tb_ifm_blank,$(call ifm_blank_flags,16))
-	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la16-vl,3)
+	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la16-vl,3,$(IFM_BLANK_SAMPLES))
