@@ -61,7 +61,8 @@ module lao_ifm_blank
 
   // INPUT REGISTER
   // Ports go straight into flops. The line shifts one cycle after a sample arrives, and the
-  // detection of a sample ends three cycles after that, before the next sample can shift the line.
+  // detection of the sample sets its flags two cycles after the shift, before the next sample can
+  // shift the line again.
   logic    in_valid;
   tags_t   in_tags;
   sample_t in_data;
@@ -272,7 +273,8 @@ module lao_ifm_blank
     end
   end
 
-  // A hit flags its own sample, in entry 0, and the pre samples behind it.
+  // The sample in entry 0 is flagged by its hit or an open post window, and a hit also flags the
+  // pre samples behind it.
   assign flag_set = {{(LOOKAHEAD - 1) {1'b0}}, post_blank2} | (pre_mask & {LOOKAHEAD{hit2}});
 
   always_ff @(posedge clk) begin
