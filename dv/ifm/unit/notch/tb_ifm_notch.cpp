@@ -590,6 +590,9 @@ int main(int argc, char** argv) {
   } else {
     std::printf("ERROR unknown test %s\n", test.c_str());
   }
+#if VM_COVERAGE
+  ctx->coveragep()->write();
+#endif
   std::printf("%s ifm-notch %s seed %u\n", ok ? "PASS" : "FAIL", test.c_str(), seed);
   return ok ? 0 : 1;
 }
