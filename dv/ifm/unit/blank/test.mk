@@ -1,4 +1,4 @@
-TESTS += ifm-blank
+TESTS += ifm-blank ifm-blank-x
 
 IFM_BLANK_DIR     := $(ROOT)/dv/ifm/unit/blank
 IFM_BLANK_BUILD   := $(BUILD)/ifm-blank
@@ -34,3 +34,16 @@ test-ifm-blank:
 	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la16,2,$(IFM_BLANK_SAMPLES))
 	$(call vl_cpp_build,$(IFM_BLANK_BUILD)/la16-vl,tb_ifm_blank,$(call ifm_blank_flags,16))
 	$(call ifm_blank_run,$(IFM_BLANK_BUILD)/la16-vl,3,$(IFM_BLANK_SAMPLES))
+
+# From unknown state in four-state simulation, both look-ahead builds
+IFM_BLANK_X_SOURCES := $(RTL_DIR)/common/lao_reset.sv $(RTL_DIR)/ifm/lao_ifm_pkg.sv \
+                       $(RTL_DIR)/ifm/lao_ifm_stream_if.sv $(wildcard $(RTL_DIR)/ifm/lao_ifm_blank*.sv) \
+                       $(ROOT)/dv/ifm/bind/lao_ifm_blank_chk.sv $(IFM_BLANK_DIR)/tb_ifm_blank_x.sv
+
+.PHONY: test-ifm-blank-x
+test-ifm-blank-x:
+	rm -rf $(BUILD)/ifm-blank-x
+	$(call sim_sv,$(BUILD)/ifm-blank-x/la128,+define+TB_LOOKAHEAD=128 $(IFM_BLANK_X_SOURCES),tb_ifm_blank_x,1)
+	grep -q '^PASS ifm-blank-x' $(BUILD)/ifm-blank-x/la128/sim_1.log
+	$(call sim_sv,$(BUILD)/ifm-blank-x/la16,+define+TB_LOOKAHEAD=16 $(IFM_BLANK_X_SOURCES),tb_ifm_blank_x,2)
+	grep -q '^PASS ifm-blank-x' $(BUILD)/ifm-blank-x/la16/sim_2.log
