@@ -52,7 +52,10 @@ bind lao_ifm_top lao_ifm_top_chk #(
     .overrun_count  (u_regs.overrun_count)
 );
 
-bind lao_ifm_in lao_ifm_in_chk u_in_chk (
+// SETTINGS SWITCHED BY THE APPLY TAG
+bind lao_ifm_in lao_ifm_switch_chk #(
+    .WIDTH(5)
+) u_switch_chk (
     .clk       (clk),
     .rst_n_unit(unit_rst_n),
     .valid     (s1_valid),
@@ -61,7 +64,46 @@ bind lao_ifm_in lao_ifm_in_chk u_in_chk (
     .active    (stat_shift)
 );
 
-bind lao_ifm_out lao_ifm_out_chk u_out_chk (
+bind lao_ifm_notch lao_ifm_switch_chk #(
+    .WIDTH($bits(staged_cfg))
+) u_switch_chk (
+    .clk       (clk),
+    .rst_n_unit(rst_n_q),
+    .valid     (up.valid),
+    .apply     (up.tags.apply),
+    .staged    (staged_cfg),
+    .active    (cfg_q)
+);
+
+// The blanker takes its detection settings as the tagged sample enters and its duty settings as
+// it leaves the delay line.
+bind lao_ifm_blank lao_ifm_switch_chk #(
+    .WIDTH(43)
+) u_detect_switch_chk (
+    .clk       (clk),
+    .rst_n_unit(rst_n_q),
+    .valid     (up.valid),
+    .apply     (up.tags.apply),
+    .staged    ({staged_cfg.enable, staged_cfg.fixed, staged_cfg.floor_shift, staged_cfg.ratio,
+                 staged_cfg.thr, staged_cfg.post}),
+    .active    ({detect_enable, detect_fixed, detect_floor_shift, detect_ratio, detect_thr,
+                 detect_post})
+);
+
+bind lao_ifm_blank lao_ifm_switch_chk #(
+    .WIDTH(22)
+) u_duty_switch_chk (
+    .clk       (clk),
+    .rst_n_unit(rst_n_q),
+    .valid     (in_valid && line_full),
+    .apply     (line_tags[LOOKAHEAD-1].apply),
+    .staged    ({staged_cfg.duty_shift, staged_cfg.duty_max}),
+    .active    ({duty_shift, duty_max})
+);
+
+bind lao_ifm_out lao_ifm_switch_chk #(
+    .WIDTH($bits(staged_cfg))
+) u_switch_chk (
     .clk       (clk),
     .rst_n_unit(unit_rst_n),
     .valid     (up.valid),
@@ -70,6 +112,7 @@ bind lao_ifm_out lao_ifm_out_chk u_out_chk (
     .active    (active)
 );
 
+// CASCADE HOPS
 bind lao_ifm_notch lao_ifm_cascade_chk u_cascade_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -1,13 +1,13 @@
-// Assertions on the switching of the input and output stages and on each hop of the notch cascade.
-module lao_ifm_in_chk
-  import lao_ifm_pkg::*;
-(
-    input logic       clk,
-    input logic       rst_n_unit,
-    input logic       valid,
-    input logic       apply,
-    input logic [4:0] staged,
-    input logic [4:0] active
+// Assertions on the switch of each unit's settings at the tagged sample, and on each cascade hop.
+module lao_ifm_switch_chk #(
+    parameter int unsigned WIDTH = 1
+) (
+    input logic             clk,
+    input logic             rst_n_unit,  // the unit's registered reset
+    input logic             valid,       // a sample passes the point of the switch
+    input logic             apply,       // and carries the apply tag
+    input logic [WIDTH-1:0] staged,
+    input logic [WIDTH-1:0] active
 );
 
   // Nothing is checked before the first reset, because the reset stages start from any value.
@@ -17,38 +17,11 @@ module lao_ifm_in_chk
     if (!rst_n_unit) reset_done <= 1'b1;
   end
 
-  a_in_switch_on_tag :
+  a_switch_on_tag :
   assert property (@(posedge clk) reset_done && rst_n_unit && valid && apply |=>
     !rst_n_unit || active == $past(staged));
 
-  a_in_hold_without_tag :
-  assert property (@(posedge clk) reset_done && rst_n_unit && !(valid && apply) |=>
-    !rst_n_unit || $stable(active));
-
-endmodule
-
-module lao_ifm_out_chk
-  import lao_ifm_pkg::*;
-(
-    input logic     clk,
-    input logic     rst_n_unit,
-    input logic     valid,
-    input logic     apply,
-    input out_cfg_t staged,
-    input out_cfg_t active
-);
-
-  bit reset_done = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n_unit) reset_done <= 1'b1;
-  end
-
-  a_out_switch_on_tag :
-  assert property (@(posedge clk) reset_done && rst_n_unit && valid && apply |=>
-    !rst_n_unit || active == $past(staged));
-
-  a_out_hold_without_tag :
+  a_hold_without_tag :
   assert property (@(posedge clk) reset_done && rst_n_unit && !(valid && apply) |=>
     !rst_n_unit || $stable(active));
 
