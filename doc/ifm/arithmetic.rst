@@ -38,10 +38,11 @@ Notch stage
 
 Widths: filter state ``x1`` 28 bits a part with 6 fraction bits (``AW`` = 28), zero ``z`` 20 bits a
 part with 18 fraction bits (``ZW`` = 20, ``ZF`` = 18), power estimate ``pw`` unsigned 28 bits with 8
-fraction bits, two updates in flight ``dz1`` and ``dz2`` of 20 bits a part, counters unsigned 16 bits.
+fraction bits, two updates in flight ``dz1`` and ``dz2`` of 20 bits a part, counters unsigned 16 bits,
+pulse run ``run`` unsigned 11 bits.
 
 State of a stage and its reset value: z = 0, x1p = 0 (x1 of the previous sample), dz1 = dz2 = 0, pw = 0,
-count = 0, engaged = 0, frozen = 0. A reset by command or by the cascade sets the same values,
+count = 0, run = 0, engaged = 0, frozen = 0. A reset by command or by the cascade sets the same values,
 except that frozen is kept.
 
 Settings used (active configuration, clamped): r = ``POLE_SHIFT``, s = ``STEP_SHIFT``, P =
@@ -74,7 +75,9 @@ Step for one sample::
 
     # 3 power and pulse
     m     = (x.re^2 + x.im^2) >> 12                   # unsigned, input LSB^2
-    pulse = (pw >> 8) != 0 and m > ((pw >> 8) << P)
+    over  = (pw >> 8) != 0 and m > ((pw >> 8) << P)
+    run   = min(run + 1, 1024) if over else 0
+    pulse = over and run < 1024
 
     # 4 engagement, on the zero used in step 2
     zz = min((z.re^2 + z.im^2) >> 20, 65535)          # unsigned 16 bits
@@ -130,6 +133,13 @@ many of its four values clamped. A disabled stage passes x, reports down_engaged
 
 A power estimate below one input LSB squared declares no pulse, so the estimate can rise from its
 reset value of zero.
+
+At most 1,023 samples in a row are pulses. From the 1,024th sample over the pulse level on, the
+stage treats its input as signal until a sample falls below that level. Without this limit the
+power estimate would never follow a step in the input power larger than 2^P, because every sample
+after the step would be a pulse, and a stage just out of reset (pw = m / 256 after its first
+sample) would freeze for good. A DME pulse of 3.5 us stays over 16 times the noise power for about
+6 us (720 samples at 120 Msps), inside the limit.
 
 A sample raises the disengage event when old_engaged is 1 and either the stage was reset or engaged
 is 0 after step 4. It raises the engage event when engaged is 1 after step 4 and either old_engaged

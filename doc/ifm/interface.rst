@@ -247,7 +247,7 @@ The rules below keep the engaged stages a prefix of the cascade:
   is reset with the same sample;
 - a stage freezes its update, its power estimate and its engagement counters on a sample whose
   power exceeds its power estimate by the factor 2^``PULSE_SHIFT`` (a pulse), while its filter keeps
-  running;
+  running, for at most 1,023 samples in a row, after which the estimate follows the new level;
 - stages k >= ``NOTCH_CFG.STAGES`` are disabled, held in their reset state and pass their input.
 
 A stage engages after ``ENG_COUNT`` counted samples in a row with the squared magnitude of its zero

@@ -9,6 +9,8 @@ package lao_ifm_pkg;
   localparam int unsigned ZF = 18;
   localparam int unsigned PWW = 28;  // notch power estimate, 8 fraction bits
   localparam int unsigned ECW = 16;  // engagement counter
+  localparam int unsigned RUNW = 11;  // notch pulse run, saturating at PULSE_RUN
+  localparam int unsigned PULSE_RUN = 1024;
   localparam int unsigned MAGW = 16;  // blanker magnitude, 6 fraction bits
   localparam int unsigned FLW = 32;  // blanker floor, 16 fraction bits below the magnitude
   localparam int unsigned POSTW = 12;
