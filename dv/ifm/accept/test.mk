@@ -1,0 +1,61 @@
+IFM_ACCEPT_CASES := none cw twocw dme cwdme
+IFM_ACCEPT_TESTS := $(addprefix ifm-accept-,$(IFM_ACCEPT_CASES))
+TESTS += $(IFM_ACCEPT_TESTS)
+
+# HARNESS BUILD
+# One build of the front end with the acceptance harness serves every case, at both lengths.
+IFM_ACCEPT_DIR  := $(ROOT)/dv/ifm/accept
+IFM_ACCEPT_TB   := $(BUILD)/ifm-accept/tb/Vlao_ifm_top
+IFM_ACCEPT_CPP  := $(IFM_ACCEPT_DIR)/lao_ifm_accept_main.cpp $(IFM_ACCEPT_DIR)/lao_ifm_accept.cpp \
+                   $(IFM_ACCEPT_DIR)/lao_ifm_cn0.cpp $(ROOT)/dv/ifm/gen/lao_ifm_gen.cpp \
+                   $(ROOT)/dv/ifm/model/lao_ifm_float.cpp $(ROOT)/dv/gen/lao_codes.cpp
+IFM_ACCEPT_INC  := -I$(IFM_ACCEPT_DIR) -I$(ROOT)/dv/ifm/gen -I$(ROOT)/dv/ifm/model -I$(ROOT)/dv/gen
+IFM_ACCEPT_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
+IFM_ACCEPT_DEPS := $(wildcard $(RTL_DIR)/ifm/*.sv $(RTL_DIR)/ifm/*.f $(RTL_DIR)/common/*.sv \
+                     $(IFM_ACCEPT_DIR)/*.cpp $(IFM_ACCEPT_DIR)/*.h $(ROOT)/dv/ifm/gen/* \
+                     $(ROOT)/dv/ifm/model/lao_ifm_float.* $(ROOT)/dv/ifm/model/lao_ifm_model.h)
+
+$(IFM_ACCEPT_TB): $(IFM_ACCEPT_DEPS)
+	rm -rf $(BUILD)/ifm-accept/tb
+	$(call sim_cpp_build,$(BUILD)/ifm-accept/tb,lao_ifm_top,$(IFM_ACCEPT_VFLAGS) \
+	  -CFLAGS "-std=c++17 -O2 $(IFM_ACCEPT_INC)" -F $(RTL_DIR)/ifm/ifm.f $(IFM_ACCEPT_CPP))
+
+TEST_PREREQS += $(IFM_ACCEPT_TB)
+
+# SHORTENED CASES
+# One seed, 4 ms measured after 2 ms. Each checks what one short run can show (engagement, engaged
+# stages and interrupts, blanked fraction, the loss of the clean case) and the design's loss against
+# the floating-point model's. The loss targets of the other cases are 8-seed averages.
+IFM_ACCEPT_SEED ?= 1
+
+define ifm_accept_test
+.PHONY: test-ifm-accept-$(1)
+test-ifm-accept-$(1): $(IFM_ACCEPT_TB)
+	rm -rf $(BUILD)/ifm-accept-$(1) && mkdir -p $(BUILD)/ifm-accept-$(1)
+	cd $(BUILD)/ifm-accept-$(1) && timeout $(SIM_TIMEOUT) $(IFM_ACCEPT_TB) +case=$(1) \
+	  +seed=$(IFM_ACCEPT_SEED) +length=short +verilator+seed+$(IFM_ACCEPT_SEED) \
+	  +verilator+rand+reset+2 2>&1 | tee run.log
+	grep -q '^PASS ifm-accept-$(1) ' $(BUILD)/ifm-accept-$(1)/run.log
+endef
+$(foreach c,$(IFM_ACCEPT_CASES),$(eval $(call ifm_accept_test,$(c))))
+
+# RELEASE LENGTH
+# Every case on seeds 1 to 8, 100 ms after 5 ms of convergence, ACCEPT_JOBS processes side by side,
+# then the 8-seed averages against the targets. Not part of TESTS.
+IFM_FULL_SEEDS   ?= 1 2 3 4 5 6 7 8
+IFM_FULL_DIR     := $(BUILD)/accept-ifm-full
+IFM_FULL_TIMEOUT ?= 172800
+ACCEPT_JOBS      ?= 3
+
+.PHONY: accept-ifm-full
+accept-ifm-full: $(IFM_ACCEPT_TB)
+	rm -rf $(IFM_FULL_DIR) && mkdir -p $(IFM_FULL_DIR)
+	for c in $(IFM_ACCEPT_CASES); do for s in $(IFM_FULL_SEEDS); do echo "$$c $$s"; done; done | \
+	  xargs -P $(ACCEPT_JOBS) -L 1 sh -c 'dir=$(IFM_FULL_DIR)/$$0-seed-$$1; mkdir -p $$dir && cd $$dir && \
+	    begin=$$(date +%s); \
+	    timeout $(IFM_FULL_TIMEOUT) $(IFM_ACCEPT_TB) +case=$$0 +seed=$$1 +length=full \
+	      +verilator+seed+$$1 +verilator+rand+reset+2 > run.log 2>&1; \
+	    echo "elapsed $$(( $$(date +%s) - begin )) s" >> run.log; true'
+	python3 $(IFM_ACCEPT_DIR)/accept_combine.py $(words $(IFM_FULL_SEEDS)) $(IFM_FULL_DIR)/*/run.log | \
+	  tee $(IFM_FULL_DIR)/summary.txt
+	grep -q '^PASSED$$' $(IFM_FULL_DIR)/summary.txt
