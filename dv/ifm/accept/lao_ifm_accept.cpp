@@ -210,6 +210,11 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
     fail(format("float engaged at sample %.0f, limit %.0f", double(result.float_engage), double(target.engage_limit)));
   }
   if (target.clean && result.float_blanked > 1e-4) fail(format("float blanked fraction %.2e, limit %.0e", result.float_blanked, 1e-4));
+  if (setup.gen.pulses.enabled && result.pulse_spans == 0) fail("no pulse measured");
+  const double half_width = std::ldexp(1.0, -Cfg().notch.pole_shift);
+  if (setup.gen.pulses.enabled && target.mask && result.pulse_zero_step > half_width) {
+    fail(format("stage 0's zero moved %.2e across a pulse, over the notch half-width %.2e", result.pulse_zero_step, half_width));
+  }
   if (target.clean && result.float_loss > target.loss) fail(format("float loss %.2f dB, target %.2f dB", result.float_loss, target.loss));
 
   if (!dut) return result;
