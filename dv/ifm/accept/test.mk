@@ -59,3 +59,34 @@ accept-ifm-full: $(IFM_ACCEPT_TB)
 	python3 $(IFM_ACCEPT_DIR)/accept_combine.py $(words $(IFM_FULL_SEEDS)) $(IFM_FULL_DIR)/*/run.log | \
 	  tee $(IFM_FULL_DIR)/summary.txt
 	grep -q '^PASSED$$' $(IFM_FULL_DIR)/summary.txt
+
+# CHAIN WITH THE TRACKING BLOCK
+# The front end with its reset settings in front of the one-engine tracking block, under the
+# tracking block's own harness. The harness is built for a top named lao_top, so the chain top's
+# model takes that name.
+IFM_CHAIN_TB    := $(BUILD)/ifm-chain/tb/Vlao_top
+IFM_CHAIN_CPP   := $(wildcard $(ROOT)/dv/tb/*.cpp) $(IFM_ACCEPT_DIR)/lao_ifm_chain.cpp \
+                   $(ROOT)/dv/ifm/gen/lao_ifm_gen.cpp $(ROOT)/dv/model/lao_model.cpp \
+                   $(ROOT)/dv/model/lao_loop_model.cpp $(ROOT)/dv/model/lao_acq_model.cpp \
+                   $(ROOT)/dv/gen/lao_codes.cpp $(ROOT)/dv/gen/lao_siggen.cpp
+IFM_CHAIN_CFLAGS := -CFLAGS "-std=c++17 -O1 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
+                    -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/dv/ifm/gen"
+IFM_CHAIN_DEPS  := $(IFM_ACCEPT_DEPS) $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv \
+                     $(ROOT)/dv/bind/*.sv $(ROOT)/dv/macros/* $(ROOT)/dv/tb/* $(ROOT)/dv/tests/*.h \
+                     $(ROOT)/dv/model/* $(ROOT)/dv/gen/* $(ROOT)/sw/lao_regs.h)
+
+$(IFM_CHAIN_TB): $(IFM_CHAIN_DEPS)
+	rm -rf $(BUILD)/ifm-chain/tb
+	$(call sim_cpp_build,$(BUILD)/ifm-chain/tb,lao_ifm_chain_tb,--prefix Vlao_top $(IFM_ACCEPT_VFLAGS) \
+	  -Wno-MODDUP $(IFM_CHAIN_CFLAGS) $(SIM_MACROS) -F $(RTL_DIR)/builds/one_engine.f -F $(RTL_DIR)/ifm/ifm.f \
+	  $(DV_BIND) $(ROOT)/dv/bind/lao_acq_hook.sv $(IFM_ACCEPT_DIR)/lao_ifm_chain_tb.sv $(IFM_CHAIN_CPP))
+
+TESTS        += ifm-chain
+TEST_PREREQS += $(IFM_CHAIN_TB)
+
+.PHONY: test-ifm-chain
+test-ifm-chain: $(IFM_CHAIN_TB)
+	rm -rf $(BUILD)/ifm-chain/run && mkdir -p $(BUILD)/ifm-chain/run
+	cd $(BUILD)/ifm-chain/run && timeout $(SIM_TIMEOUT) $(IFM_CHAIN_TB) +test=ifm-chain +seed=1 \
+	  +engines=1 +verilator+seed+1 +verilator+rand+reset+2 2>&1 | tee run.log
+	grep -q '^PASS ifm-chain ' $(BUILD)/ifm-chain/run/run.log

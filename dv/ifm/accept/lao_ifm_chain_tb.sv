@@ -1,0 +1,180 @@
+// Chain testbench top: the interference front end in front of the tracking block, on the tracking
+// block's own ports.
+module lao_ifm_chain_tb #(
+  parameter int unsigned NUM_ENGINES  = 8,
+  parameter bit          ACQ_EN       = 1'b1,
+  parameter bit          DATA_TAPS_EN = 1'b1,
+  parameter bit          VEVL_TAPS_EN = 1'b1
+) (
+  input  logic        clk,
+  input  logic        rst_n,
+
+  // SAMPLES AND TIMING
+  input  logic        smp_valid,
+  input  logic [7:0]  smp_i,
+  input  logic [7:0]  smp_q,
+  input  logic        meas_strobe,
+
+  // REGISTERS
+  input  logic        s_axil_awvalid,
+  output logic        s_axil_awready,
+  input  logic [13:0] s_axil_awaddr,
+  input  logic        s_axil_wvalid,
+  output logic        s_axil_wready,
+  input  logic [31:0] s_axil_wdata,
+  input  logic [3:0]  s_axil_wstrb,
+  output logic        s_axil_bvalid,
+  input  logic        s_axil_bready,
+  output logic [1:0]  s_axil_bresp,
+  input  logic        s_axil_arvalid,
+  output logic        s_axil_arready,
+  input  logic [13:0] s_axil_araddr,
+  output logic        s_axil_rvalid,
+  input  logic        s_axil_rready,
+  output logic [31:0] s_axil_rdata,
+  output logic [1:0]  s_axil_rresp,
+
+  // CODE LOAD
+  input  logic [3:0]  s_axi_awid,
+  input  logic [19:0] s_axi_awaddr,
+  input  logic [7:0]  s_axi_awlen,
+  input  logic [2:0]  s_axi_awsize,
+  input  logic [1:0]  s_axi_awburst,
+  input  logic        s_axi_awvalid,
+  output logic        s_axi_awready,
+  input  logic [63:0] s_axi_wdata,
+  input  logic [7:0]  s_axi_wstrb,
+  input  logic        s_axi_wlast,
+  input  logic        s_axi_wvalid,
+  output logic        s_axi_wready,
+  output logic [3:0]  s_axi_bid,
+  output logic [1:0]  s_axi_bresp,
+  output logic        s_axi_bvalid,
+  input  logic        s_axi_bready,
+  input  logic [3:0]  s_axi_arid,
+  input  logic [19:0] s_axi_araddr,
+  input  logic [7:0]  s_axi_arlen,
+  input  logic [2:0]  s_axi_arsize,
+  input  logic [1:0]  s_axi_arburst,
+  input  logic        s_axi_arvalid,
+  output logic        s_axi_arready,
+  output logic [3:0]  s_axi_rid,
+  output logic [63:0] s_axi_rdata,
+  output logic [1:0]  s_axi_rresp,
+  output logic        s_axi_rlast,
+  output logic        s_axi_rvalid,
+  input  logic        s_axi_rready,
+
+  // RECORDS
+  output logic [63:0] m_axis_tdata,
+  output logic        m_axis_tvalid,
+  input  logic        m_axis_tready,
+  output logic        m_axis_tlast,
+
+  output logic        irq
+);
+
+  logic       ifm_valid;
+  logic [7:0] ifm_i;
+  logic [7:0] ifm_q;
+  logic       ifm_strobe;
+
+  // FRONT END WITH RESET SETTINGS
+  lao_ifm_top u_ifm (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (smp_valid),
+      .in_i          (smp_i),
+      .in_q          (smp_q),
+      .in_strobe     (meas_strobe),
+      .out_valid     (ifm_valid),
+      .out_i         (ifm_i),
+      .out_q         (ifm_q),
+      .out_strobe    (ifm_strobe),
+      .s_axil_awvalid(1'b0),
+      .s_axil_awready(),
+      .s_axil_awaddr (12'd0),
+      .s_axil_wvalid (1'b0),
+      .s_axil_wready (),
+      .s_axil_wdata  (32'd0),
+      .s_axil_wstrb  (4'd0),
+      .s_axil_bvalid (),
+      .s_axil_bready (1'b1),
+      .s_axil_bresp  (),
+      .s_axil_arvalid(1'b0),
+      .s_axil_arready(),
+      .s_axil_araddr (12'd0),
+      .s_axil_rvalid (),
+      .s_axil_rready (1'b1),
+      .s_axil_rdata  (),
+      .s_axil_rresp  (),
+      .irq           ()
+  );
+
+  // TRACKING BLOCK
+  lao_top #(
+      .NUM_ENGINES (NUM_ENGINES),
+      .ACQ_EN      (ACQ_EN),
+      .DATA_TAPS_EN(DATA_TAPS_EN),
+      .VEVL_TAPS_EN(VEVL_TAPS_EN)
+  ) u_top (
+      .smp_valid      (ifm_valid),
+      .smp_i          (ifm_i),
+      .smp_q          (ifm_q),
+      .meas_strobe    (ifm_strobe),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axi_awid     (s_axi_awid),
+      .s_axi_awaddr   (s_axi_awaddr),
+      .s_axi_awlen    (s_axi_awlen),
+      .s_axi_awsize   (s_axi_awsize),
+      .s_axi_awburst  (s_axi_awburst),
+      .s_axi_awvalid  (s_axi_awvalid),
+      .s_axi_awready  (s_axi_awready),
+      .s_axi_wdata    (s_axi_wdata),
+      .s_axi_wstrb    (s_axi_wstrb),
+      .s_axi_wlast    (s_axi_wlast),
+      .s_axi_wvalid   (s_axi_wvalid),
+      .s_axi_wready   (s_axi_wready),
+      .s_axi_bid      (s_axi_bid),
+      .s_axi_bresp    (s_axi_bresp),
+      .s_axi_bvalid   (s_axi_bvalid),
+      .s_axi_bready   (s_axi_bready),
+      .s_axi_arid     (s_axi_arid),
+      .s_axi_araddr   (s_axi_araddr),
+      .s_axi_arlen    (s_axi_arlen),
+      .s_axi_arsize   (s_axi_arsize),
+      .s_axi_arburst  (s_axi_arburst),
+      .s_axi_arvalid  (s_axi_arvalid),
+      .s_axi_arready  (s_axi_arready),
+      .s_axi_rid      (s_axi_rid),
+      .s_axi_rdata    (s_axi_rdata),
+      .s_axi_rresp    (s_axi_rresp),
+      .s_axi_rlast    (s_axi_rlast),
+      .s_axi_rvalid   (s_axi_rvalid),
+      .s_axi_rready   (s_axi_rready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tlast   (m_axis_tlast),
+      .irq            (irq)
+  );
+
+endmodule
