@@ -586,8 +586,6 @@ module lao_ifm_notch
   end
 
   // STAGES 5 TO 8: GRADIENT
-  // The update waits two samples before it reaches the zero, which gives the multiply, the sum and
-  // the rounding a cycle each after the output.
   logic signed [XW-1:0]  y_re_s5, y_im_s5;
   logic                  adapt_s5, parity_s5;
   logic        [5:0]     grad_shift_s5;
