@@ -57,8 +57,11 @@ SIM_MACROS = -F $(ROOT)/dv/macros/macros.f
 unit_files = $(MACRO_PINS) -F $(RTL_DIR)/common/common.f $(if $(filter common,$(1)),,-F $(RTL_DIR)/$(1)/$(1).f)
 
 # TESTS
-# Each dv/**/test.mk appends to TESTS and defines test-NAME.
+# Each dv/**/test.mk appends to TESTS and defines test-NAME. A test that builds all it needs in a
+# folder of its own appends its name to TEST_OWN_BUILD as well, and starts without waiting for the
+# shared builds.
 TESTS :=
+TEST_OWN_BUILD :=
 DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
            $(ROOT)/dv/bind/lao_bind_common.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_chk.sv) \
@@ -177,8 +180,7 @@ TEST_LOCKS   := $(BUILD)/locks
 TEST_LONGEST ?= corr ctl
 TEST_EARLY   ?= corr ctl acq acq-wrap acq-tracker rep trk trk-min nco ram corr-min intake fifo_ram \
                 fifo_flops ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit nco-one model
-# The front end's tests build their own harnesses and need none of TEST_PREREQS.
-TEST_FREE  := $(TEST_EARLY) $(filter ifm-%,$(TESTS))
+TEST_FREE  := $(TEST_EARLY) $(TEST_OWN_BUILD)
 TEST_ORDER := $(filter $(TEST_FREE),$(TESTS)) $(filter-out $(TEST_FREE),$(TESTS))
 TEST_RUNS  := $(addprefix run-test-,$(TEST_ORDER))
 

@@ -3,6 +3,7 @@
 # plusargs so that the test can check BUILD and size the model.
 IFM_SMOKE_BUILDS := default min
 TESTS += ifm-regs-smoke ifm-regs-smoke-min
+TEST_OWN_BUILD += ifm-regs-smoke ifm-regs-smoke-min
 
 IFM_SMOKE_ARGS_default := +num_notch=4 +lookahead=128
 IFM_SMOKE_ARGS_min     := +num_notch=1 +lookahead=16
