@@ -21,3 +21,17 @@ $(addprefix synth-,$(IFM_BLOCKS)): synth-%:
 	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(IFM_SDC))
 	@$(call syn_figures,$(SYN_BUILD)/$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/$*/figures.txt
 	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist of each build starts from unknown values, streams past its fill and is
+# checked for known outputs, zero fill samples and every mark, against the build's BUILD register.
+IFM_GATE_ARGS_ifm     := +lookahead=128 +build=01008004
+IFM_GATE_ARGS_ifm_min := +lookahead=16 +build=01001001
+
+.PHONY: $(addprefix gate-sim-,$(IFM_BLOCKS))
+
+$(addprefix gate-sim-,$(IFM_BLOCKS)): gate-sim-%:
+	@[ -f $(SYN_BUILD)/$*/netlist.v ] || { echo "$(SYN_BUILD)/$*/netlist.v is missing, run make synth-$*"; exit 1; }
+	@$(call sim_gates,$(SYN_BUILD)/gate-$*,$(SYN_BUILD)/$*/netlist.v $(GATE_MODELS) \
+	  $(ROOT)/dv/ifm/gate/tb_gate_ifm.sv $(IFM_GATE_ARGS_$*),tb_gate_ifm,1)
+	@grep -q '^PASS' $(SYN_BUILD)/gate-$*/sim_1.log
