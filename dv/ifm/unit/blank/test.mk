@@ -47,3 +47,24 @@ test-ifm-blank-x:
 	grep -q '^PASS ifm-blank-x' $(BUILD)/ifm-blank-x/la128/sim_1.log
 	$(call sim_sv,$(BUILD)/ifm-blank-x/la16,+define+TB_LOOKAHEAD=16 $(IFM_BLANK_X_SOURCES),tb_ifm_blank_x,2)
 	grep -q '^PASS ifm-blank-x' $(BUILD)/ifm-blank-x/la16/sim_2.log
+
+# Longer runs on more seeds, outside make test. Every seed runs, and the target fails if any did.
+IFM_BLANK_SOAK_SEEDS   ?= 11 12 13 14 15 16 17 18
+IFM_BLANK_SOAK_SAMPLES ?= 1000000
+
+# ifm_blank_soak(DIR,ARGS)
+define ifm_blank_soak
+	cd $(1) && failed=0 && for s in $(IFM_BLANK_SOAK_SEEDS); do \
+	  timeout $(SIM_TIMEOUT) ./Vtb_ifm_blank +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 \
+	    +samples=$(IFM_BLANK_SOAK_SAMPLES) $(2) > run_$$s.log 2>&1 || true; \
+	  tail -n 1 run_$$s.log; grep -q '^PASS ifm-blank' run_$$s.log || failed=$$((failed + 1)); \
+	done && [ $$failed -eq 0 ]
+endef
+
+.PHONY: soak-ifm-blank
+soak-ifm-blank:
+	rm -rf $(BUILD)/ifm-blank-soak
+	$(call sim_cpp_build,$(BUILD)/ifm-blank-soak/la128,tb_ifm_blank,$(call ifm_blank_flags,128))
+	$(call sim_cpp_build,$(BUILD)/ifm-blank-soak/la16,tb_ifm_blank,$(call ifm_blank_flags,16))
+	$(call ifm_blank_soak,$(BUILD)/ifm-blank-soak/la128,+long=1)
+	$(call ifm_blank_soak,$(BUILD)/ifm-blank-soak/la16,)
