@@ -1,5 +1,8 @@
 TESTS += ifm-blank ifm-blank-x
 
+# Both tests build what they need in folders of their own.
+TEST_OWN_BUILD += ifm-blank ifm-blank-x
+
 IFM_BLANK_DIR     := $(ROOT)/dv/ifm/unit/blank
 IFM_BLANK_BUILD   := $(BUILD)/ifm-blank
 IFM_BLANK_SAMPLES ?= 120000
