@@ -116,6 +116,7 @@ module lao_ifm_blank
   logic [     XW-2:0] abs_im;
   logic [   MAGW-1:0] in_mag;
   logic [  THR_W-1:0] in_threshold;
+  logic [  THR_W-1:0] relative_threshold;
   logic [INDEX_W-1:0] index;  // samples since reset
   logic [    FLW-1:0] floor_level;
 
@@ -130,11 +131,13 @@ module lao_ifm_blank
     end
   end
 
+  assign relative_threshold = THR_W'((24'(floor_level[FLW-1:16]) * 24'(detect_ratio)) >> 4);
+
   always_comb begin
     if (detect_fixed) begin
       in_threshold = THR_W'(detect_thr);
     end else begin
-      in_threshold = THR_W'((24'(floor_level[FLW-1:16]) * 24'(detect_ratio)) >> 4);
+      in_threshold = relative_threshold;
     end
   end
 
