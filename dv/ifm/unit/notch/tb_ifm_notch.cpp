@@ -386,7 +386,7 @@ class Bench {
       }
     }
 
-    // Staged settings change only while no tag of this stage is being taken.
+    // a tagged sample brings new staged settings or a new command
     if (s.tags.apply) drive_cfg(draw_cfg());
     if (s.tags.command) drive_cmd(draw_cmd());
 
