@@ -8,7 +8,7 @@
 FORMAL_DIR     := $(ROOT)/dv/formal
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := fifo_flops fifo_ram corr_arb ctl_cmdq ctl_eval nco_rsp nco_seq rep_axi trk_queue \
-                  trk_cordic
+                  trk_cordic ifm_in
 FORMAL_BOUNDED := trk_bound
 SBY            ?= sby
 FORMAL_TIMEOUT ?= 3000
