@@ -16,8 +16,6 @@
 
 namespace {
 
-// STAGE of the build, see test.mk
-constexpr int kStage = 1;
 constexpr int kLatency = 6;
 constexpr int kQuietEdges = 10;  // the gradient and zero_mag settle within this many edges
 constexpr int32_t kStreamMax = 32767;
@@ -56,7 +54,8 @@ int32_t sign_extend(uint32_t v, int bits) {
 class Bench {
  public:
   Bench(VerilatedContext* ctx, uint32_t seed)
-      : ctx_(ctx), top_(new Vtb_ifm_notch(ctx)), rng_(seed), model_(kStage) {
+      : ctx_(ctx), top_(new Vtb_ifm_notch(ctx)), stage_(read_stage(top_.get())), rng_(seed),
+        model_(stage_) {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->up_valid = 0;
@@ -193,11 +192,11 @@ class Bench {
   }
 
   void summary(const char* test, uint32_t seed) const {
-    std::printf("%s seed %u: %ld outputs, %ld engage, %ld disengage, %ld saturated, %ld pulses, %ld past "
+    std::printf("%s stage %d seed %u: %ld outputs, %ld engage, %ld disengage, %ld saturated, %ld pulses, %ld past "
                 "the run limit, %ld applies, commands %ld/%ld/%ld/%ld, seeds taken %ld refused %ld, %ld cascade "
                 "resets, %ld port resets, %ld windows, %ld quiet checks\n",
-                test, seed, outputs_, engages_, disengages_, saturations_, pulses_, pulse_limits_,
-                applies_,
+                test, stage_, seed, outputs_, engages_, disengages_, saturations_, pulses_,
+                pulse_limits_, applies_,
                 ops_[1], ops_[2], ops_[3], ops_[4], seeds_taken_, seeds_refused_,
                 cascade_resets_, resets_, windows_, quiet_checks_);
   }
@@ -222,7 +221,7 @@ class Bench {
     c.pole_shift = edge_or(2, 10);
     c.step_shift = uniform() < 0.5 ? pick(8, 12) : edge_or(8, 20);
     c.pulse_shift = edge_or(0, 15);
-    c.stages = uniform() < 0.85 ? pick(kStage + 1, 4) : pick(0, kStage);
+    c.stages = uniform() < 0.85 ? pick(stage_ + 1, 4) : pick(0, stage_);
     auto thr = [&](uint32_t typical) -> uint32_t {
       double u = uniform();
       return u < 0.1 ? 0 : u < 0.2 ? 0xFFFF : u < 0.6 ? typical : uint32_t(pick(0, 0xFFFF));
@@ -241,7 +240,7 @@ class Bench {
 
   ifm::StageCmd draw_cmd() {
     ifm::StageCmd c;
-    c.stage = uniform() < 0.6 ? kStage : pick(0, 3);
+    c.stage = uniform() < 0.6 ? stage_ : pick(0, 3);
     c.op = static_cast<ifm::Op>(pick(1, 4));
     double u = uniform();
     if (u < 0.4) {
@@ -395,7 +394,7 @@ class Bench {
     in.tags = s.tags;
     in.engaged = s.engaged;
     in.reset_down = s.reset_down;
-    bool seed_here = s.tags.command && staged_cmd_.stage == kStage &&
+    bool seed_here = s.tags.command && staged_cmd_.stage == stage_ &&
                      staged_cmd_.op == ifm::Op::seed;
 
     Expected e;
@@ -408,13 +407,13 @@ class Bench {
     last_out_ = e.out;
 
     // coverage of the run
-    bool enabled = s.tags.apply ? staged_cfg_.stages > kStage : enabled_;
+    bool enabled = s.tags.apply ? staged_cfg_.stages > stage_ : enabled_;
     if (s.tags.apply) {
       enabled_ = enabled;
       ++applies_;
     }
     if (!enabled) ++disabled_;
-    if (s.tags.command && staged_cmd_.stage == kStage && enabled) {
+    if (s.tags.command && staged_cmd_.stage == stage_ && enabled) {
       ++ops_[static_cast<int>(staged_cmd_.op)];
       if (seed_here) {
         int64_t mag = int64_t(staged_cmd_.seed_re) * staged_cmd_.seed_re +
@@ -539,8 +538,14 @@ class Bench {
     if (top_->zero_mag != model_.zero_mag()) fail("live zero_mag", model_.zero_mag(), top_->zero_mag);
   }
 
+  static int read_stage(Vtb_ifm_notch* top) {
+    top->eval();
+    return top->stage_index;
+  }
+
   VerilatedContext* ctx_;
   std::unique_ptr<Vtb_ifm_notch> top_;
+  int stage_;
   std::mt19937 rng_;
   ifm::NotchStage model_;
   std::deque<Expected> expect_;

@@ -43,7 +43,8 @@ module tb_ifm_notch
     output logic                 frozen,
     output logic signed [ZW-1:0] zero_re,
     output logic signed [ZW-1:0] zero_im,
-    output logic [15:0]          zero_mag
+    output logic [15:0]          zero_mag,
+    output logic [1:0]           stage_index  // STAGE of the build, for the harness
 );
 
   lao_ifm_stream_if up ();
@@ -92,6 +93,7 @@ module tb_ifm_notch
       .zero_mag       (zero_mag)
   );
 
+  assign stage_index     = 2'(STAGE);
   assign down_valid      = down.valid;
   assign down_re         = down.data.re;
   assign down_im         = down.data.im;
