@@ -246,6 +246,19 @@ IFM_TEST(test_commands, "ifm-top-commands") {
     seed_tones(bench);
   }
 
+  // more commands with an apply right behind until three pairs have shared a sample
+  bench.samples.spacing = 12;
+  for (int n = 0; n < 60 && bench.score.both_tags < 3; ++n) {
+    bench.axil.zero_gap = true;
+    AxilOpPtr cmd = bench.axil.post_write(R_STAGE_CMD, stage_cmd(0, 1 + n % 2));
+    AxilOpPtr both = bench.axil.post_write(R_CTRL, 1);
+    bench.wait_op(cmd);
+    bench.wait_op(both);
+    bench.axil.zero_gap = false;
+    wait_status_clear(bench, 3);
+  }
+  bench.samples.spacing = 3;
+
   // refused commands: bad op, strobes, stage beyond the build
   for (int op : {0, 5, 6, 7}) bench.write(R_STAGE_CMD, stage_cmd(0, op));
   bench.write(R_STAGE_CMD, stage_cmd(0, 1), 0x7);

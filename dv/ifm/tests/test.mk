@@ -66,3 +66,24 @@ endef
 $(foreach t,$(IFM_TOP_TESTS),$(eval $(call ifm_top_test,ifm_default,$(t),$(t))))
 $(foreach t,$(IFM_MIN_TESTS),$(eval $(call ifm_top_test,ifm_min,$(t),$(subst -min,,$(t)))))
 include $(ROOT)/dv/ifm/coverage/coverage.mk
+
+# SEED SWEEP
+# Every top test on IFM_SEEDS in both builds, outside make test. The summary is
+# build/ifm-top-seeds/summary.txt, and the target fails if any run failed.
+IFM_SEEDS ?= 1 2 3 4 5 6 7 8
+
+.PHONY: ifm-top-seeds
+ifm-top-seeds: $(call ifm_tb_dir,ifm_default)/Vlao_ifm_top $(call ifm_tb_dir,ifm_min)/Vlao_ifm_top
+	rm -rf $(BUILD)/ifm-top-seeds && mkdir -p $(BUILD)/ifm-top-seeds
+	for t in $(IFM_TOP_TESTS) $(IFM_MIN_TESTS); do \
+	  case $$t in ifm-top-min-*) b=ifm_min; args="$(IFM_TB_PLUSARGS_ifm_min)";; \
+	    *) b=ifm_default; args="$(IFM_TB_PLUSARGS_ifm_default)";; esac; \
+	  name=$${t/-min/}; \
+	  for s in $(IFM_SEEDS); do \
+	    log=$(BUILD)/ifm-top-seeds/$$t-$$s.log; \
+	    (cd $(BUILD)/ifm-top-seeds && timeout $(SIM_TIMEOUT) $(BUILD)/ifm-tb-$$b/Vlao_ifm_top +test=$$name \
+	      +seed=$$s +verilator+seed+$$s +verilator+rand+reset+2 $$args > $$log 2>&1) || true; \
+	    if grep -q "^PASS $$name " $$log; then echo "PASS $$t seed $$s"; else echo "FAIL $$t seed $$s"; fi; \
+	  done; \
+	done | tee $(BUILD)/ifm-top-seeds/summary.txt
+	! grep -q '^FAIL' $(BUILD)/ifm-top-seeds/summary.txt
