@@ -27,9 +27,8 @@ module lao_ifm_notch
     output logic [15:0]          zero_mag  // squared magnitude, 2^-16 units
 );
 
-  localparam int unsigned DEPTH = 8;            // samples in flight, gradient included
-  localparam int unsigned PRODW = ZW + AW;      // filter product
-  localparam int unsigned SUMW = PRODW + 1;
+  localparam int unsigned DEPTH = 9;            // samples in flight, gradient included
+  localparam int unsigned SUMW = ZW + AW + 1;   // sum of two filter products
   localparam int unsigned PW_W = SUMW - ZF;     // p, and p shifted by the pole
   localparam int unsigned SQPW = 2 * ZW;        // square of a zero part
   localparam int unsigned SQW = SQPW + 1;       // squared magnitude of a zero
@@ -44,8 +43,6 @@ module lao_ifm_notch
   localparam logic signed [SUMW-1:0] HALF_P = SUMW'(64'd1 << (ZF - 1));
   localparam logic signed [AW:0] X1_MAX = (AW + 1)'((64'd1 << (AW - 1)) - 1);
   localparam logic signed [AW:0] X1_MIN = -(AW + 1)'(64'd1 << (AW - 1));
-  localparam logic signed [XW+1:0] Y_MAX = (XW + 2)'((64'd1 << (XW - 1)) - 1);
-  localparam logic signed [XW+1:0] Y_MIN = -(XW + 2)'(64'd1 << (XW - 1));
 
   // Only the stages field of the reset settings depends on the build, and a stage instantiated at
   // all is below NUM_NOTCH, so the largest build gives the same enable.
@@ -134,20 +131,23 @@ module lao_ifm_notch
 
   // SHARED SQUARER
   // It squares the staged seed in the first cycle of a sample and the zero in every other cycle.
-  // Samples are at least three cycles apart, so the seed never meets the zero of a sample.
+  // Samples are at least three cycles apart, so the seed never meets the zero of a sample. Its
+  // input is chosen a cycle ahead, into a register.
   logic signed [ZW-1:0]    zop_re_q, zop_im_q;  // zero used by the sample in the filter
-  logic signed [ZW-1:0]    sq_in_re, sq_in_im;
+  logic signed [ZW-1:0]    zop_re_next, zop_im_next;
+  logic signed [ZW-1:0]    sq_in_re_q, sq_in_im_q;
+  logic                    sq_in_seed_q;
   logic        [SQW-2:0]   sq_re_q, sq_im_q;
   logic                    sq_seed_q;
   logic        [SQW-1:0]   sq_sum;
 
-  assign sq_in_re = valid_q[0] ? staged_cmd.seed_re : zop_re_q;
-  assign sq_in_im = valid_q[0] ? staged_cmd.seed_im : zop_im_q;
-
   always_ff @(posedge clk) begin
-    sq_re_q   <= (SQW - 1)'(SQPW'(sq_in_re) * SQPW'(sq_in_re));
-    sq_im_q   <= (SQW - 1)'(SQPW'(sq_in_im) * SQPW'(sq_in_im));
-    sq_seed_q <= valid_q[0];
+    sq_in_re_q   <= up.valid ? staged_cmd.seed_re : zop_re_next;
+    sq_in_im_q   <= up.valid ? staged_cmd.seed_im : zop_im_next;
+    sq_in_seed_q <= up.valid;
+    sq_re_q      <= (SQW - 1)'(SQPW'(sq_in_re_q) * SQPW'(sq_in_re_q));
+    sq_im_q      <= (SQW - 1)'(SQPW'(sq_in_im_q) * SQPW'(sq_in_im_q));
+    sq_seed_q    <= sq_in_seed_q;
   end
 
   assign sq_sum = SQW'(sq_re_q) + SQW'(sq_im_q);
@@ -180,17 +180,22 @@ module lao_ifm_notch
   assign seed_taken = seed_s1 && sq_sum < ZLIM;
 
   // The zero operand follows the zero between samples, so that the squarer keeps zero_mag live.
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (valid_q[1] && seed_taken) begin
-      zop_re_q <= seed_re_s1;
-      zop_im_q <= seed_im_s1;
+      zop_re_next = seed_re_s1;
+      zop_im_next = seed_im_s1;
     end else if (valid_q[1] && reset_s1) begin
-      zop_re_q <= '0;
-      zop_im_q <= '0;
+      zop_re_next = '0;
+      zop_im_next = '0;
     end else begin
-      zop_re_q <= z_re_q;
-      zop_im_q <= z_im_q;
+      zop_re_next = z_re_q;
+      zop_im_next = z_im_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    zop_re_q <= zop_re_next;
+    zop_im_q <= zop_im_next;
   end
 
   // STAGE 2: FILTER PRODUCT, PULSE TEST
@@ -215,15 +220,12 @@ module lao_ifm_notch
     end
   end
 
-  logic signed [AW-1:0]  x1p_re, x1p_im;
   logic        [ESTW-1:0] est;
   logic                  over_level;
   logic        [RUNW-1:0] run_from;
   logic                  pulse;
   logic        [4:0]     lead_est;
 
-  assign x1p_re = reset_s2 ? '0 : x1_re_q;
-  assign x1p_im = reset_s2 ? '0 : x1_im_q;
   assign est    = ESTW'(pw_s2 >> 8);
   assign over_level = est != '0 && (ESTW + 15)'(m_s2) > ((ESTW + 15)'(est) << cfg_q.pulse_shift);
   assign run_from   = reset_s2 ? '0 : run_q;
@@ -253,7 +255,18 @@ module lao_ifm_notch
     lead_est[0] = lead_est[1] ? h4[3] : h4[1];
   end
 
-  logic signed [PRODW-1:0] prod_rr_s3, prod_ii_s3, prod_ri_s3, prod_ir_s3;
+  // The zero multiplies four quarters of x1, and the partial products are summed with the rounding
+  // in the next cycle, which keeps the recursion within three cycles. Synthesis builds every adder as
+  // a ripple chain, so short products and a carry-save sum are faster than one wide product.
+  localparam int unsigned QW = AW / 4;
+  localparam int unsigned FPW = ZW + QW + 1;
+
+  function automatic logic signed [FPW-1:0] zero_part(input logic signed [ZW-1:0] z,
+                                                      input logic [QW-1:0] x, input logic top);
+    return FPW'(z) * FPW'($signed({top && x[QW-1], x}));
+  endfunction
+
+  logic signed [FPW-1:0]   fpart_s3 [16];  // rr, ii, ri, ir of each quarter, lowest first
   logic signed [AW-1:0]    x1p_re_s3, x1p_im_s3;
   logic signed [ZW-1:0]    zop_re_s3, zop_im_s3;
   logic signed [PWW:0]     pw_step_s3;
@@ -269,12 +282,14 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      prod_rr_s3    <= PRODW'(zop_re_q) * PRODW'(x1p_re);
-      prod_ii_s3    <= PRODW'(zop_im_q) * PRODW'(x1p_im);
-      prod_ri_s3    <= PRODW'(zop_re_q) * PRODW'(x1p_im);
-      prod_ir_s3    <= PRODW'(zop_im_q) * PRODW'(x1p_re);
-      x1p_re_s3     <= x1p_re;
-      x1p_im_s3     <= x1p_im;
+      for (int q = 0; q < 4; q++) begin
+        fpart_s3[4*q]   <= zero_part(zop_re_q, x1_re_q[QW*q+:QW], q == 3);
+        fpart_s3[4*q+1] <= zero_part(zop_im_q, x1_im_q[QW*q+:QW], q == 3);
+        fpart_s3[4*q+2] <= zero_part(zop_re_q, x1_im_q[QW*q+:QW], q == 3);
+        fpart_s3[4*q+3] <= zero_part(zop_im_q, x1_re_q[QW*q+:QW], q == 3);
+      end
+      x1p_re_s3     <= x1_re_q;
+      x1p_im_s3     <= x1_im_q;
       zop_re_s3     <= zop_re_q;
       zop_im_s3     <= zop_im_q;
       pw_step_s3    <= $signed({1'b0, PWW'(m_s2) << 8}) - $signed({1'b0, pw_s2});
@@ -298,13 +313,59 @@ module lao_ifm_notch
   end
 
   // STAGE 3: ROUNDED PRODUCT, ZERO AND POWER UPDATE
-  logic signed [SUMW-1:0] sum_re, sum_im;
+  typedef logic [SUMW-1:0] sum_word_t;
+
+  function automatic sum_word_t add_wide(input sum_word_t a, input sum_word_t b);
+    localparam int unsigned LOW = SUMW / 2;
+    logic [LOW:0]        low;
+    logic [SUMW-LOW-1:0] high, high_carry;
+    low        = (LOW + 1)'(a[LOW-1:0]) + (LOW + 1)'(b[LOW-1:0]);
+    high       = a[SUMW-1:LOW] + b[SUMW-1:LOW];
+    high_carry = a[SUMW-1:LOW] + b[SUMW-1:LOW] + 1'b1;
+    return {low[LOW] ? high_carry : high, low[LOW-1:0]};
+  endfunction
+
+  // 9 to 6 to 4 to 3 to 2 words, then the add
+  function automatic sum_word_t carry_save_sum(input sum_word_t terms[9]);
+    sum_word_t w[15];
+    for (int i = 0; i < 9; i++) w[i] = terms[i];
+    w[9]  = w[0] ^ w[1] ^ w[2];
+    w[10] = ((w[0] & w[1]) | (w[0] & w[2]) | (w[1] & w[2])) << 1;
+    w[11] = w[3] ^ w[4] ^ w[5];
+    w[12] = ((w[3] & w[4]) | (w[3] & w[5]) | (w[4] & w[5])) << 1;
+    w[13] = w[6] ^ w[7] ^ w[8];
+    w[14] = ((w[6] & w[7]) | (w[6] & w[8]) | (w[7] & w[8])) << 1;
+    w[0]  = w[9] ^ w[10] ^ w[11];
+    w[1]  = ((w[9] & w[10]) | (w[9] & w[11]) | (w[10] & w[11])) << 1;
+    w[2]  = w[12] ^ w[13] ^ w[14];
+    w[3]  = ((w[12] & w[13]) | (w[12] & w[14]) | (w[13] & w[14])) << 1;
+    w[4]  = w[0] ^ w[1] ^ w[2];
+    w[5]  = ((w[0] & w[1]) | (w[0] & w[2]) | (w[1] & w[2])) << 1;
+    w[6]  = w[4] ^ w[5] ^ w[3];
+    w[7]  = ((w[4] & w[5]) | (w[4] & w[3]) | (w[5] & w[3])) << 1;
+    return add_wide(w[6], w[7]);
+  endfunction
+
+  sum_word_t              sum_re, sum_im;
   logic                   over;
   logic        [15:0]     zz;
   logic signed [DZW-1:0]  dz_re, dz_im;
 
-  assign sum_re = SUMW'(prod_rr_s3) - SUMW'(prod_ii_s3) + HALF_P;
-  assign sum_im = SUMW'(prod_ri_s3) + SUMW'(prod_ir_s3) + HALF_P;
+  // Nine words a part in carry-save form, then one carry-select add. A subtracted product enters
+  // inverted, and its one goes into the rounding constant.
+  always_comb begin
+    sum_word_t terms_re[9], terms_im[9];
+    for (int q = 0; q < 4; q++) begin
+      terms_re[2*q]   = SUMW'(fpart_s3[4*q]) << (QW * q);
+      terms_re[2*q+1] = ~(SUMW'(fpart_s3[4*q+1]) << (QW * q));
+      terms_im[2*q]   = SUMW'(fpart_s3[4*q+2]) << (QW * q);
+      terms_im[2*q+1] = SUMW'(fpart_s3[4*q+3]) << (QW * q);
+    end
+    terms_re[8] = HALF_P + SUMW'(4);
+    terms_im[8] = HALF_P;
+    sum_re      = carry_save_sum(terms_re);
+    sum_im      = carry_save_sum(terms_im);
+  end
   assign over   = sq_sum >= ZLIM;
   assign zz     = (sq_sum >> 20) > SQW'(16'hFFFF) ? 16'hFFFF : 16'(sq_sum >> 20);
   assign dz_re  = (kill_s3 || kill_last_q) ? '0 : dz_re_q[parity_s3];
@@ -347,10 +408,10 @@ module lao_ifm_notch
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      p_re_s4       <= PW_W'(sum_re >>> ZF);
-      p_im_s4       <= PW_W'(sum_im >>> ZF);
-      pp_re_s4      <= PW_W'(sum_re >>> (ZF + 32'(pole_shift_s3)));
-      pp_im_s4      <= PW_W'(sum_im >>> (ZF + 32'(pole_shift_s3)));
+      p_re_s4       <= PW_W'($signed(sum_re) >>> ZF);
+      p_im_s4       <= PW_W'($signed(sum_im) >>> ZF);
+      pp_re_s4      <= PW_W'($signed(sum_re) >>> (ZF + 32'(pole_shift_s3)));
+      pp_im_s4      <= PW_W'($signed(sum_im) >>> (ZF + 32'(pole_shift_s3)));
       on_s4         <= zz >= on_thr_s3;
       off_s4        <= zz < off_thr_s3;
       pulse_s4      <= pulse_s3;
@@ -367,46 +428,73 @@ module lao_ifm_notch
 
   // STAGE 4: FILTER STATE, OUTPUT, ENGAGEMENT
   // y is formed from x and the rounded product alongside x1, because x1 - p equals x - (p >> r)
-  // unless x1 saturates, and then y follows from the bound that x1 took.
-  logic signed [AW+5:0] x1_full_re, x1_full_im;
-  logic signed [AW-1:0] x1_re, x1_im;
-  logic signed [XW-1:0] y_re, y_im;
-  logic                 sat_x1_re, sat_x1_im, sat_y_re, sat_y_im, saturated;
+  // unless x1 saturates, and then y follows from the bound that x1 took. Every sum is a carry-select
+  // add and every clamp a test of the upper bits, to keep ripple chains short.
+  localparam int unsigned YW = AW + 6;
+  typedef logic [YW-1:0] out_word_t;
 
-  function automatic logic signed [XW-1:0] sat_y(input logic signed [PW_W+1:0] v);
-    if (v > (PW_W + 2)'(Y_MAX)) return XW'(Y_MAX);
-    if (v < (PW_W + 2)'(Y_MIN)) return XW'(Y_MIN);
-    return XW'(v);
+  function automatic out_word_t add_narrow(input out_word_t a, input out_word_t b);
+    localparam int unsigned LOW = YW / 2;
+    logic [LOW:0]      low;
+    logic [YW-LOW-1:0] high, high_carry;
+    low        = (LOW + 1)'(a[LOW-1:0]) + (LOW + 1)'(b[LOW-1:0]);
+    high       = a[YW-1:LOW] + b[YW-1:LOW];
+    high_carry = a[YW-1:LOW] + b[YW-1:LOW] + 1'b1;
+    return {low[LOW] ? high_carry : high, low[LOW-1:0]};
   endfunction
 
-  function automatic logic y_clamps(input logic signed [PW_W+1:0] v);
-    return v > (PW_W + 2)'(Y_MAX) || v < (PW_W + 2)'(Y_MIN);
+  function automatic out_word_t sub_narrow(input out_word_t a, input out_word_t b);
+    localparam int unsigned LOW = YW / 2;
+    logic [LOW:0]      low;
+    logic [YW-LOW-1:0] high, high_borrow;
+    low         = (LOW + 1)'(a[LOW-1:0]) - (LOW + 1)'(b[LOW-1:0]);
+    high        = a[YW-1:LOW] - b[YW-1:LOW];
+    high_borrow = a[YW-1:LOW] + ~b[YW-1:LOW];
+    return {low[LOW] ? high_borrow : high, low[LOW-1:0]};
   endfunction
+
+  // {clamped, y}
+  function automatic logic [XW:0] clamp_y(input out_word_t v);
+    if (&v[YW-1:XW-1] || ~|v[YW-1:XW-1]) return {1'b0, v[XW-1:0]};
+    return {1'b1, v[YW-1], {(XW - 1){!v[YW-1]}}};
+  endfunction
+
+  logic [AW-1:0]  x1_re, x1_im;
+  logic [XW-1:0]  y_re, y_im;
+  logic           sat_x1_re, sat_x1_im, sat_y_re, sat_y_im, saturated;
 
   always_comb begin
-    logic signed [PW_W+1:0] y_low_re, y_low_im, y_high_re, y_high_im, y_open_re, y_open_im;
-    logic signed [PW_W+1:0] y_pick_re, y_pick_im;
+    out_word_t x_re, x_im, p_re, p_im, pp_re, pp_im;
+    out_word_t full_re, full_im;
+    logic [XW:0] open_re, open_im, high_re, high_im, low_re, low_im;
 
-    x1_full_re = (AW + 6)'(x_s4.re) + (AW + 6)'(p_re_s4) - (AW + 6)'(pp_re_s4);
-    x1_full_im = (AW + 6)'(x_s4.im) + (AW + 6)'(p_im_s4) - (AW + 6)'(pp_im_s4);
-    sat_x1_re  = x1_full_re > (AW + 6)'(X1_MAX) || x1_full_re < (AW + 6)'(X1_MIN);
-    sat_x1_im  = x1_full_im > (AW + 6)'(X1_MAX) || x1_full_im < (AW + 6)'(X1_MIN);
-    x1_re      = sat_x1_re ? (x1_full_re[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_re);
-    x1_im      = sat_x1_im ? (x1_full_im[AW+5] ? AW'(X1_MIN) : AW'(X1_MAX)) : AW'(x1_full_im);
+    x_re    = YW'(x_s4.re);
+    x_im    = YW'(x_s4.im);
+    p_re    = YW'(p_re_s4);
+    p_im    = YW'(p_im_s4);
+    pp_re   = YW'(pp_re_s4);
+    pp_im   = YW'(pp_im_s4);
 
-    y_open_re  = (PW_W + 2)'(x_s4.re) - (PW_W + 2)'(pp_re_s4);
-    y_open_im  = (PW_W + 2)'(x_s4.im) - (PW_W + 2)'(pp_im_s4);
-    y_high_re  = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_re_s4);
-    y_high_im  = (PW_W + 2)'(X1_MAX) - (PW_W + 2)'(p_im_s4);
-    y_low_re   = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_re_s4);
-    y_low_im   = (PW_W + 2)'(X1_MIN) - (PW_W + 2)'(p_im_s4);
-    y_pick_re  = !sat_x1_re ? y_open_re : x1_full_re[AW+5] ? y_low_re : y_high_re;
-    y_pick_im  = !sat_x1_im ? y_open_im : x1_full_im[AW+5] ? y_low_im : y_high_im;
-    y_re       = sat_y(y_pick_re);
-    y_im       = sat_y(y_pick_im);
-    sat_y_re   = y_clamps(y_pick_re);
-    sat_y_im   = y_clamps(y_pick_im);
-    saturated  = sat_x1_re || sat_x1_im || sat_y_re || sat_y_im;
+    // x + p - pp as x + p + ~pp + 1, with the one in the free carry bit
+    full_re = add_narrow(x_re ^ p_re ^ ~pp_re,
+                         {((x_re & p_re) | (x_re & ~pp_re) | (p_re & ~pp_re)) << 1} | YW'(1));
+    full_im = add_narrow(x_im ^ p_im ^ ~pp_im,
+                         {((x_im & p_im) | (x_im & ~pp_im) | (p_im & ~pp_im)) << 1} | YW'(1));
+    sat_x1_re = !(&full_re[YW-1:AW-1] || ~|full_re[YW-1:AW-1]);
+    sat_x1_im = !(&full_im[YW-1:AW-1] || ~|full_im[YW-1:AW-1]);
+    x1_re   = sat_x1_re ? {full_re[YW-1], {(AW - 1){!full_re[YW-1]}}} : full_re[AW-1:0];
+    x1_im   = sat_x1_im ? {full_im[YW-1], {(AW - 1){!full_im[YW-1]}}} : full_im[AW-1:0];
+
+    open_re = clamp_y(sub_narrow(x_re, pp_re));
+    open_im = clamp_y(sub_narrow(x_im, pp_im));
+    high_re = clamp_y(sub_narrow(YW'(X1_MAX), p_re));
+    high_im = clamp_y(sub_narrow(YW'(X1_MAX), p_im));
+    low_re  = clamp_y(sub_narrow(YW'(X1_MIN), p_re));
+    low_im  = clamp_y(sub_narrow(YW'(X1_MIN), p_im));
+
+    {sat_y_re, y_re} = !sat_x1_re ? open_re : full_re[YW-1] ? low_re : high_re;
+    {sat_y_im, y_im} = !sat_x1_im ? open_im : full_im[YW-1] ? low_im : high_im;
+    saturated = sat_x1_re || sat_x1_im || sat_y_re || sat_y_im;
   end
 
   logic           engaged_from, engaged_next;
@@ -432,15 +520,27 @@ module lao_ifm_notch
     end
   end
 
+  // A reset sample clears the filter state at stage 1, before its product, and wins over the
+  // state of the sample before it, which no later sample reads. This keeps the reset off the
+  // multiplier inputs.
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
-      x1_re_q   <= '0;
-      x1_im_q   <= '0;
+      x1_re_q <= '0;
+      x1_im_q <= '0;
+    end else if (valid_q[1] && reset_s1) begin
+      x1_re_q <= '0;
+      x1_im_q <= '0;
+    end else if (valid_q[4]) begin
+      x1_re_q <= enabled_s4 ? x1_re : '0;
+      x1_im_q <= enabled_s4 ? x1_im : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
       engaged_q <= 1'b0;
       count_q   <= '0;
     end else if (valid_q[4]) begin
-      x1_re_q   <= enabled_s4 ? x1_re : '0;
-      x1_im_q   <= enabled_s4 ? x1_im : '0;
       engaged_q <= engaged_next;
       count_q   <= count_next;
     end
@@ -459,31 +559,33 @@ module lao_ifm_notch
 
   assign down.valid = valid_q[LAT_NOTCH-1];
 
+  // The window count follows the saturation event a cycle later, off the clamp path.
   logic [STATW-1:0] sat_count_q;
+  logic             win_end_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n_q) begin
       engage_event    <= 1'b0;
       disengage_event <= 1'b0;
       sat_event       <= 1'b0;
+      win_end_q       <= 1'b0;
       sat_count_q     <= '0;
       sat_hold        <= '0;
     end else begin
       engage_event    <= valid_q[4] && engaged_next && (!engaged_q || reset_s4);
       disengage_event <= valid_q[4] && engaged_q && (reset_s4 || !engaged_next);
       sat_event       <= valid_q[4] && saturated;
-      if (valid_q[4] && tags_s4.win_end) begin
-        sat_hold    <= sat_count_q + STATW'(saturated);
+      win_end_q       <= valid_q[4] && tags_s4.win_end;
+      if (win_end_q) begin
+        sat_hold    <= sat_count_q + STATW'(sat_event);
         sat_count_q <= '0;
-      end else if (valid_q[4]) begin
-        sat_count_q <= sat_count_q + STATW'(saturated);
+      end else begin
+        sat_count_q <= sat_count_q + STATW'(sat_event);
       end
     end
   end
 
-  // STAGE 5 TO 7: GRADIENT
-  // The update waits two samples before it reaches the zero, which gives the multiply, the sum and
-  // the rounding a cycle each after the output.
+  // STAGES 5 TO 8: GRADIENT
   logic signed [XW-1:0]  y_re_s5, y_im_s5;
   logic                  adapt_s5, parity_s5;
   logic        [5:0]     grad_shift_s5;
@@ -498,33 +600,69 @@ module lao_ifm_notch
     end
   end
 
-  logic signed [GPW-1:0] gprod_rr_s6, gprod_ii_s6, gprod_ir_s6, gprod_ri_s6;
+  // Each product is formed from two halves of x1p, the halves are summed a cycle later and joined in
+  // the cycle after, because a full 16 x 28 multiply does not fit one cycle at the slow corner. The
+  // update is written nine edges after its sample, in time for the zero of the sample after next.
+  localparam int unsigned HALF = AW / 2;
+  localparam int unsigned HPW = XW + HALF + 1;
+
+  logic signed [HPW-1:0] gpart_s6 [8];  // rr, ii, ir, ri products of the low then the high halves
   logic                  adapt_s6, parity_s6;
   logic        [5:0]     grad_shift_s6;
 
+  function automatic logic signed [HPW-1:0] low_part(input logic signed [XW-1:0] y,
+                                                     input logic [HALF-1:0] x);
+    return HPW'(y) * HPW'($signed({1'b0, x}));
+  endfunction
+
+  function automatic logic signed [HPW-1:0] high_part(input logic signed [XW-1:0] y,
+                                                      input logic signed [AW-HALF-1:0] x);
+    return HPW'(y) * HPW'(x);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
-      gprod_rr_s6   <= GPW'(y_re_s5) * GPW'(x1p_re_s3);
-      gprod_ii_s6   <= GPW'(y_im_s5) * GPW'(x1p_im_s3);
-      gprod_ir_s6   <= GPW'(y_im_s5) * GPW'(x1p_re_s3);
-      gprod_ri_s6   <= GPW'(y_re_s5) * GPW'(x1p_im_s3);
+      gpart_s6[0]   <= low_part(y_re_s5, x1p_re_s3[HALF-1:0]);
+      gpart_s6[1]   <= low_part(y_im_s5, x1p_im_s3[HALF-1:0]);
+      gpart_s6[2]   <= low_part(y_im_s5, x1p_re_s3[HALF-1:0]);
+      gpart_s6[3]   <= low_part(y_re_s5, x1p_im_s3[HALF-1:0]);
+      gpart_s6[4]   <= high_part(y_re_s5, x1p_re_s3[AW-1:HALF]);
+      gpart_s6[5]   <= high_part(y_im_s5, x1p_im_s3[AW-1:HALF]);
+      gpart_s6[6]   <= high_part(y_im_s5, x1p_re_s3[AW-1:HALF]);
+      gpart_s6[7]   <= high_part(y_re_s5, x1p_im_s3[AW-1:HALF]);
       adapt_s6      <= adapt_s5;
       parity_s6     <= parity_s5;
       grad_shift_s6 <= grad_shift_s5;
     end
   end
 
-  logic signed [GSW-1:0] grad_re_s7, grad_im_s7;
+  logic signed [GSW-1:0] high_re_s7, high_im_s7, low_re_s7, low_im_s7;
   logic                  adapt_s7, parity_s7;
   logic        [5:0]     grad_shift_s7;
 
   always_ff @(posedge clk) begin
     if (valid_q[6]) begin
-      grad_re_s7    <= GSW'(gprod_rr_s6) + GSW'(gprod_ii_s6);
-      grad_im_s7    <= GSW'(gprod_ir_s6) - GSW'(gprod_ri_s6);
+      high_re_s7    <= GSW'(gpart_s6[4]) + GSW'(gpart_s6[5]);
+      high_im_s7    <= GSW'(gpart_s6[6]) - GSW'(gpart_s6[7]);
+      low_re_s7     <= GSW'(gpart_s6[0]) + GSW'(gpart_s6[1]);
+      low_im_s7     <= GSW'(gpart_s6[2]) - GSW'(gpart_s6[3]);
       adapt_s7      <= adapt_s6;
       parity_s7     <= parity_s6;
       grad_shift_s7 <= grad_shift_s6;
+    end
+  end
+
+  logic signed [GSW-1:0] grad_re_s8, grad_im_s8;
+  logic                  adapt_s8, parity_s8;
+  logic        [5:0]     grad_shift_s8;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[7]) begin
+      grad_re_s8    <= (high_re_s7 <<< HALF) + low_re_s7;
+      grad_im_s8    <= (high_im_s7 <<< HALF) + low_im_s7;
+      adapt_s8      <= adapt_s7;
+      parity_s8     <= parity_s7;
+      grad_shift_s8 <= grad_shift_s7;
     end
   end
 
@@ -550,9 +688,9 @@ module lao_ifm_notch
       dz_im_q[0] <= '0;
       dz_re_q[1] <= '0;
       dz_im_q[1] <= '0;
-    end else if (valid_q[7]) begin
-      dz_re_q[parity_s7] <= adapt_s7 ? grad_step(grad_re_s7, grad_shift_s7) : '0;
-      dz_im_q[parity_s7] <= adapt_s7 ? grad_step(grad_im_s7, grad_shift_s7) : '0;
+    end else if (valid_q[8]) begin
+      dz_re_q[parity_s8] <= adapt_s8 ? grad_step(grad_re_s8, grad_shift_s8) : '0;
+      dz_im_q[parity_s8] <= adapt_s8 ? grad_step(grad_im_s8, grad_shift_s8) : '0;
     end
   end
 
