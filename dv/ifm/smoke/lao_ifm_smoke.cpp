@@ -1,5 +1,3 @@
-// Bring-up test of the front end's top: register map after reset, a stream under default settings
-// and one apply, compared sample by sample with the bit-exact model.
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
