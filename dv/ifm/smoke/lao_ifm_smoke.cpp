@@ -242,9 +242,9 @@ int main(int argc, char** argv) {
   expect(resp == RESP_SLVERR, "unmapped write", resp, RESP_SLVERR);
   expect_read(bench, LAO_IFM_STATUS, 0, RESP_OKAY, "STATUS after refused writes");
 
-  // STREAM UNDER DEFAULT SETTINGS, THEN ONE APPLY
-  // The apply is written while no sample is in flight at the input, so the next sample taken
-  // carries its tag. One sample is presented one edge after another to be dropped.
+  // STREAM WITH THREE APPLIES
+  // Each apply is written while the stream is stopped, so the next sample taken carries its tag.
+  // One sample is presented one edge after another to be dropped.
   ifm::Front model(num_notch, lookahead);
   ifm::RegWords words = ifm::reset_words(num_notch);
   ifm::Cfg staged = ifm::clamp_cfg(words, num_notch, lookahead);
