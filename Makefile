@@ -33,6 +33,12 @@ BUILDS := default no_acq no_data no_vevl one_engine
 
 MISSING_UNITS = $(foreach u,$(ALL_UNITS),$(if $(wildcard $(RTL_DIR)/$(u)/$(u).f),,$(u)))
 
+# The interference mitigation front end is a block of its own with one file list. Each unit is
+# checked with that list as its own top, and each build with the top lao_ifm_top.
+IFM_UNITS  := regs in notch blank out
+IFM_BUILDS := ifm_default ifm_min
+IFM_LIST   := $(RTL_DIR)/ifm/ifm.f
+
 # wrapper tops and parameter sets checked for the common unit
 COMMON_TOPS := lao_fifo:-GDEPTH=4:-GWIDTH=10 lao_fifo:-GDEPTH=1024:-GWIDTH=16 \
                lao_ram_sp:-GDEPTH=256:-GWIDTH=256 lao_ram_sp:-GDEPTH=64:-GWIDTH=32 \
@@ -51,28 +57,33 @@ SIM_MACROS = -F $(ROOT)/dv/macros/macros.f
 unit_files = $(MACRO_PINS) -F $(RTL_DIR)/common/common.f $(if $(filter common,$(1)),,-F $(RTL_DIR)/$(1)/$(1).f)
 
 # TESTS
-# Each dv/**/test.mk appends to TESTS and defines test-NAME.
+# Each dv/**/test.mk appends to TESTS and defines test-NAME. A test that builds all it needs in a
+# folder of its own appends its name to TEST_OWN_BUILD as well, and starts without waiting for the
+# shared builds.
 TESTS :=
 DV_RAM_BIND := $(ROOT)/dv/bind/lao_ram_chk.sv $(ROOT)/dv/bind/lao_ram_bind.sv
+TEST_OWN_BUILD :=
 DV_BIND := $(ROOT)/dv/bind/lao_fifo_chk.sv $(ROOT)/dv/bind/lao_intake_chk.sv \
            $(ROOT)/dv/bind/lao_bind_common.sv $(DV_RAM_BIND) \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_chk.sv) \
            $(ROOT)/dv/bind/lao_ctl_cov.sv $(ROOT)/dv/bind/lao_plan_cov.sv \
            $(foreach u,nco rep corr trk acq ctl,$(ROOT)/dv/bind/lao_$(u)_bind.sv)
+IFM_DV_BIND := $(sort $(wildcard $(ROOT)/dv/ifm/bind/lao_ifm_*_chk.sv)) \
+               $(ROOT)/dv/ifm/bind/lao_ifm_bind.sv
 include $(shell find $(ROOT)/dv -name test.mk | sort)
 include $(ROOT)/dv/tests/review.mk
 include $(ROOT)/dv/formal/formal.mk
 include $(ROOT)/dv/coverage/coverage.mk
 
-.PHONY: help lint lint-units lint-top elab elab-units elab-top test mutants mutant-build check-units \
-        clean
+.PHONY: help lint lint-units lint-top lint-ifm elab elab-units elab-top elab-ifm test mutants \
+        mutant-build check-units clean
 
 help:
-	@echo "targets: lint test elab formal coverage mutants lint-units elab-units clean"
+	@echo "targets: lint test elab formal coverage mutants lint-units elab-units lint-ifm elab-ifm clean"
 	@echo "tests: $(TESTS)"
 
 # LINT
-lint: lint-units lint-top
+lint: lint-units lint-top lint-ifm
 
 lint-units:
 	@for u in $(UNITS); do \
@@ -99,13 +110,25 @@ lint-top: check-units
 	  $(SLANG_LINT) -q $(MACRO_PINS) -F $(RTL_DIR)/builds/$$b.f --top lao_top; \
 	done
 
+lint-ifm:
+	@for u in $(IFM_UNITS); do \
+	  echo "lint lao_ifm_$$u"; \
+	  $(VERILATOR_LINT) $(LINT_WAIVERS) $(UNIT_LINT_WAIVERS) -F $(IFM_LIST) --top-module lao_ifm_$$u; \
+	  $(SLANG_LINT) -q -F $(IFM_LIST) --top lao_ifm_$$u; \
+	done
+	@for b in $(IFM_BUILDS); do \
+	  echo "lint build $$b"; \
+	  $(VERILATOR_LINT) $(LINT_WAIVERS) -F $(RTL_DIR)/ifm/builds/$$b.f --top-module lao_ifm_top; \
+	  $(SLANG_LINT) -q -F $(RTL_DIR)/ifm/builds/$$b.f --top lao_ifm_top; \
+	done
+
 check-units:
 	@if [ -n "$(strip $(MISSING_UNITS))" ]; then \
 	  echo "whole-design check not run, units without a file list: $(strip $(MISSING_UNITS))"; exit 1; \
 	fi
 
 # SYNTHESIS LINT
-elab: elab-units elab-top
+elab: elab-units elab-top elab-ifm
 
 elab-units:
 	@for u in $(UNITS); do \
@@ -132,6 +155,18 @@ elab-top: check-units
 	  $(call elab_lint,$(BUILD)/elab/$$b,$(RTL_DIR)/builds/$$b.f,) > /dev/null || { cat $(BUILD)/elab/$$b/elab.log; exit 1; }; \
 	done
 
+elab-ifm:
+	@for u in $(IFM_UNITS); do \
+	  echo "elab lao_ifm_$$u"; \
+	  $(call elab_lint,$(BUILD)/elab/ifm_$$u,$(IFM_LIST),,lao_ifm_$$u) > /dev/null || \
+	    { cat $(BUILD)/elab/ifm_$$u/elab.log; exit 1; }; \
+	done
+	@for b in $(IFM_BUILDS); do \
+	  echo "elab build $$b"; \
+	  $(call elab_lint,$(BUILD)/elab/$$b,$(RTL_DIR)/ifm/builds/$$b.f,,lao_ifm_top) > /dev/null || \
+	    { cat $(BUILD)/elab/$$b/elab.log; exit 1; }; \
+	done
+
 # TEST SUMMARY
 # Every registered test runs in its own build folder with its output in build/logs/, as a job of
 # this make, so that tests share the job slots with the other targets. A test whose name is not in
@@ -146,7 +181,8 @@ TEST_LOCKS   := $(BUILD)/locks
 TEST_LONGEST ?= corr ctl
 TEST_EARLY   ?= corr ctl acq acq-wrap acq-tracker rep trk trk-min nco ram corr-min intake fifo_ram \
                 fifo_flops ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit nco-one model
-TEST_ORDER := $(filter $(TEST_EARLY),$(TESTS)) $(filter-out $(TEST_EARLY),$(TESTS))
+TEST_FREE  := $(TEST_EARLY) $(TEST_OWN_BUILD)
+TEST_ORDER := $(filter $(TEST_FREE),$(TESTS)) $(filter-out $(TEST_FREE),$(TESTS))
 TEST_RUNS  := $(addprefix run-test-,$(TEST_ORDER))
 
 # A test holds its lock while it runs, so that a coverage refresh started by another make in the
@@ -176,7 +212,7 @@ $(TEST_RUNS): run-test-%:
 	then echo "PASS $*"; else echo "FAIL $*"; fi | tee $(BUILD)/logs/$*.result
 
 # TEST_NEEDS_<test> names a build that only some tests share
-$(addprefix run-test-,$(filter-out $(TEST_EARLY),$(TESTS))): | $(TEST_PREREQS)
+$(addprefix run-test-,$(filter-out $(TEST_FREE),$(TESTS))): | $(TEST_PREREQS)
 $(foreach t,$(TESTS),$(if $(TEST_NEEDS_$(t)),$(eval run-test-$(t): | $(TEST_NEEDS_$(t)))))
 
 # MUTANTS

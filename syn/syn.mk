@@ -147,3 +147,4 @@ gate-sim-reduced:
 figures:
 	@python3 $(SYN_ROOT)/figures.py $(BUILD) --synth $(addprefix full-,$(SYN_UNITS)) default reduced \
 	  --layout $(PNR_BLOCKS)
+include $(SYN_ROOT)/ifm.mk
