@@ -109,6 +109,7 @@ class AxilMaster {
   int max_gap = 3;                 // idle cycles before a request on each channel
   double ready_probability = 0.7;  // bready and rready
   bool zero_gap = false;           // requests go out at once
+  uint64_t same_edge_same_address = 0;  // a read and a write of one address accepted together
 
  private:
   Bench& bench_;

@@ -77,7 +77,9 @@ void AxilMaster::drive(Vlao_ifm_top* dut, bool in_reset) {
 
 void AxilMaster::sample(Vlao_ifm_top* dut, uint64_t edge) {
   // reads first, so that a read and a write accepted at one edge are ordered read first
+  uint32_t read_addr = 0xFFFFFFFF;
   if (ar_valid_ && dut->s_axil_arready) {
+    read_addr = ar_queue_.front()->addr;
     AxilOpPtr op = ar_queue_.front();
     ar_queue_.pop_front();
     op->accepted = true;
@@ -107,6 +109,7 @@ void AxilMaster::sample(Vlao_ifm_top* dut, uint64_t edge) {
   }
   for (auto& op : touched) {
     if (op->aw_done && op->w_done && !op->accepted) {
+      if (op->addr == read_addr) ++same_edge_same_address;
       op->accepted = true;
       op->accept_edge = edge;
       b_queue_.push_back(op);

@@ -276,6 +276,18 @@ IFM_TEST(test_access, "ifm-top-access") {
     }
   }
 
+  // a read and a write of one address accepted at one edge: the read returns the old value
+  bench.axil.zero_gap = true;
+  for (int n = 0; n < 200 && bench.axil.same_edge_same_address < 5; ++n) {
+    const uint32_t addr = shadows[n % 4];
+    AxilOpPtr write = bench.axil.post_write(addr, uint32_t(bench.rng()));
+    AxilOpPtr read = bench.axil.post_read(addr);
+    bench.wait_op(write);
+    bench.wait_op(read);
+  }
+  bench.axil.zero_gap = false;
+  require(bench, bench.axil.same_edge_same_address >= 5, "a read and a write of one address at one edge five times");
+
   // CTRL and STAGE_CMD need every strobe
   for (uint8_t strb = 0; strb < 15; ++strb) {
     bench.write(R_CTRL, 1, strb);
