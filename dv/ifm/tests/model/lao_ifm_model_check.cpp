@@ -184,6 +184,39 @@ void check_pulse_run() {
   expect("run: run held", stage.pulse_run(), 1024);
 }
 
+// CASCADE RULES
+void check_cascade() {
+  // ON_THR 0 and ENG_COUNT 1 engage a stage on its first counted sample, and with z = 0 (zz = 0
+  // below OFF_THR) and DIS_COUNT 1 it disengages on the next, so stage 0 alternates. Stage 1
+  // follows it: engaged with it on s0, reset by its disengagement on s1 (old_engaged 1 and
+  // was_reset give the disengage event, and up_engaged 0 holds it off), engaged again on s2.
+  // Stage 2 is beyond STAGES = 2: it passes x and sends down_engaged 0 and down_reset 1.
+  ifm::NotchCfg cfg;
+  cfg.on_thr = 0;
+  cfg.eng_count = 1;
+  cfg.dis_count = 1;
+  cfg.stages = 2;
+  const ifm::StageCmd none;
+  ifm::NotchStage s0(0), s1(1), s2(2);
+  const int expected_engaged[3] = {1, 0, 1};
+  for (int n = 0; n < 3; ++n) {
+    ifm::Sample in = stream(100 + n, -7);
+    in.tags.apply = n == 0;
+    const ifm::Sample a = s0.step(in, cfg, none);
+    const ifm::Sample b = s1.step(a, cfg, none);
+    const ifm::Sample c = s2.step(b, cfg, none);
+    const std::string at = " on s" + std::to_string(n);
+    expect("cascade: stage 0 engaged" + at, s0.engaged(), expected_engaged[n]);
+    expect("cascade: stage 1 engaged" + at, s1.engaged(), expected_engaged[n]);
+    expect("cascade: stage 0 down_reset" + at, a.reset_down, n == 1);
+    expect("cascade: stage 1 disengage event" + at, s1.disengage_event(), n == 1);
+    expect("cascade: stage 1 engage event" + at, s1.engage_event(), n != 1);
+    expect("cascade: disabled stage passes x" + at, c.x.re, 100 + n);
+    expect("cascade: disabled stage down_engaged" + at, c.engaged, 0);
+    expect("cascade: disabled stage down_reset" + at, c.reset_down, 1);
+  }
+}
+
 // BLANKING WINDOW
 void check_window() {
   const int lookahead = 16;
@@ -384,6 +417,7 @@ int main() {
   check_zero_limit();
   check_output_saturation();
   check_pulse_run();
+  check_cascade();
   check_window();
   check_duty();
   check_gain();
