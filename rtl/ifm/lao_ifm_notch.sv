@@ -312,17 +312,34 @@ module lao_ifm_notch
     end
   end
 
+  // SECTIONED CARRY-SELECT ADD
+  // Synthesis builds every adder as a ripple chain. Each section of ten bits forms its sum for both
+  // carries in, and the carries select from the lowest section up, so no chain is longer than a
+  // section.
+  localparam int unsigned SEC = 10;
+  localparam int unsigned SECS = 5;
+  typedef logic [SEC*SECS-1:0] add_word_t;
+
+  function automatic add_word_t add_select(input add_word_t a, input add_word_t b,
+                                           input logic carry_in);
+    add_word_t sum;
+    logic      carry;
+    carry = carry_in;
+    for (int k = 0; k < SECS; k++) begin
+      logic [SEC:0] plain, plus_one;
+      plain    = (SEC + 1)'(a[k*SEC+:SEC]) + (SEC + 1)'(b[k*SEC+:SEC]);
+      plus_one = (SEC + 1)'(((SEC + 2)'({a[k*SEC+:SEC], 1'b1}) + (SEC + 2)'({b[k*SEC+:SEC], 1'b1}))
+                            >> 1);
+      {carry, sum[k*SEC+:SEC]} = carry ? plus_one : plain;
+    end
+    return sum;
+  endfunction
+
   // STAGE 3: ROUNDED PRODUCT, ZERO AND POWER UPDATE
   typedef logic [SUMW-1:0] sum_word_t;
 
   function automatic sum_word_t add_wide(input sum_word_t a, input sum_word_t b);
-    localparam int unsigned LOW = SUMW / 2;
-    logic [LOW:0]        low;
-    logic [SUMW-LOW-1:0] high, high_carry;
-    low        = (LOW + 1)'(a[LOW-1:0]) + (LOW + 1)'(b[LOW-1:0]);
-    high       = a[SUMW-1:LOW] + b[SUMW-1:LOW];
-    high_carry = a[SUMW-1:LOW] + b[SUMW-1:LOW] + 1'b1;
-    return {low[LOW] ? high_carry : high, low[LOW-1:0]};
+    return SUMW'(add_select(add_word_t'(a), add_word_t'(b), 1'b0));
   endfunction
 
   // 9 to 6 to 4 to 3 to 2 words, then the add
@@ -434,23 +451,11 @@ module lao_ifm_notch
   typedef logic [YW-1:0] out_word_t;
 
   function automatic out_word_t add_narrow(input out_word_t a, input out_word_t b);
-    localparam int unsigned LOW = YW / 2;
-    logic [LOW:0]      low;
-    logic [YW-LOW-1:0] high, high_carry;
-    low        = (LOW + 1)'(a[LOW-1:0]) + (LOW + 1)'(b[LOW-1:0]);
-    high       = a[YW-1:LOW] + b[YW-1:LOW];
-    high_carry = a[YW-1:LOW] + b[YW-1:LOW] + 1'b1;
-    return {low[LOW] ? high_carry : high, low[LOW-1:0]};
+    return YW'(add_select(add_word_t'(a), add_word_t'(b), 1'b0));
   endfunction
 
   function automatic out_word_t sub_narrow(input out_word_t a, input out_word_t b);
-    localparam int unsigned LOW = YW / 2;
-    logic [LOW:0]      low;
-    logic [YW-LOW-1:0] high, high_borrow;
-    low         = (LOW + 1)'(a[LOW-1:0]) - (LOW + 1)'(b[LOW-1:0]);
-    high        = a[YW-1:LOW] - b[YW-1:LOW];
-    high_borrow = a[YW-1:LOW] + ~b[YW-1:LOW];
-    return {low[LOW] ? high_borrow : high, low[LOW-1:0]};
+    return YW'(add_select(add_word_t'(a), add_word_t'(out_word_t'(~b)), 1'b1));
   endfunction
 
   // {clamped, y}
