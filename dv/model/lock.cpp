@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <string>
 #include <thread>
 #include <vector>
 
@@ -13,10 +14,9 @@
 
 namespace {
 
-constexpr double SAMPLE_RATE = 120e6;
+double sample_rate = 120e6;
 constexpr uint32_t CODE_LEN = 10230;
 constexpr uint64_t START = 1000;
-constexpr uint64_t SAMPLES_PER_EPOCH = 120000;
 constexpr double MAIN_PEAK = 1.0 / 6.0;  // chips, half the distance to the nearest side peak
 constexpr int CORRECTION_LIMIT = 300;    // dumps within which a side-peak correction is counted
 
@@ -53,7 +53,7 @@ void run_one(Run& run) {
   lao::ChannelCodes codes = lao::make_channel_codes(run.seed * 1000 + 17, CODE_LEN, sec_len);
 
   lao::SignalConfig config;
-  config.sample_rate = SAMPLE_RATE;
+  config.sample_rate = sample_rate;
   config.doppler = 1000.0 + 37.0 * run.seed;
   config.cn0 = run.scenario == NOISE ? -100.0 : run.cn0;
   config.gain = 20.0;
@@ -93,11 +93,12 @@ void run_one(Run& run) {
   model.load_codes(chan, codes.primary, codes.secondary);
   model.start(chan, s);
 
-  const uint64_t limit = START + SAMPLES_PER_EPOCH * uint64_t(run.dumps + 1);
+  const uint64_t samples_per_epoch = uint64_t(std::llround(sample_rate / 1000.0));
+  const uint64_t limit = START + samples_per_epoch * uint64_t(run.dumps + 1);
   int dumps = 0;
   double error = run.scenario == SIDE_PEAK ? 1.0 / 3.0 : 0.0;
   for (uint64_t n = 0; n < limit; ++n) {
-    bool meas = n > START && (n - START) % SAMPLES_PER_EPOCH == SAMPLES_PER_EPOCH / 2;
+    bool meas = n > START && (n - START) % samples_per_epoch == samples_per_epoch / 2;
     lao::IqSample x = generator.next();
     model.sample(x.i, x.q, meas);
     if (!meas) continue;
@@ -148,8 +149,9 @@ void run_one(Run& run) {
 // Below 40 dB-Hz lock waits for a main-peak confirmation run, so those runs have their own length
 // and lock bound, and the 35 dB-Hz side-peak runs their own seeds and length.
 // Arguments: seeds, dumps per signal run, dumps per noise run, dumps per side-peak run, threads,
-// the lock bound in dumps, dumps per 35 dB-Hz run, the lock bound at 35 dB-Hz, and the seeds of
-// the 35 dB-Hz side-peak runs.
+// the lock bound in dumps, dumps per 35 dB-Hz run, the lock bound at 35 dB-Hz, the seeds of the
+// 35 dB-Hz side-peak runs, the sample rate, and the cases to run (all, or a comma-separated list of
+// signal45, signal35, phase35, noise, side45, side40 and side35).
 int main(int argc, char** argv) {
   int seeds = argc > 1 ? std::atoi(argv[1]) : 8;
   int signal_dumps = argc > 2 ? std::atoi(argv[2]) : 300;
@@ -160,16 +162,27 @@ int main(int argc, char** argv) {
   int weak_dumps = argc > 7 ? std::atoi(argv[7]) : 1100;
   int weak_bound = argc > 8 ? std::atoi(argv[8]) : 1024;
   int weak_side_seeds = argc > 9 ? std::atoi(argv[9]) : 20;
+  if (argc > 10) sample_rate = std::atof(argv[10]);
+  std::string cases = argc > 11 ? argv[11] : "all";
+  auto wanted = [&](const char* name) {
+    return cases == "all" || ("," + cases + ",").find(std::string(",") + name + ",") != std::string::npos;
+  };
 
   std::vector<Run> runs;
-  for (int seed = 1; seed <= weak_side_seeds; ++seed) runs.push_back({SIDE_PEAK, 35.0, uint64_t(seed), weak_dumps});
-  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, 35.0, uint64_t(seed), weak_dumps});
-  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({PHASE, 35.0, uint64_t(seed), weak_dumps});
-  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIGNAL, 45.0, uint64_t(seed), signal_dumps});
-  for (int seed = 1; seed <= seeds; ++seed) runs.push_back({NOISE, 0.0, uint64_t(seed), noise_dumps});
-  for (double cn0 : {45.0, 40.0}) {
-    for (int seed = 1; seed <= seeds; ++seed) runs.push_back({SIDE_PEAK, cn0, uint64_t(seed), side_dumps});
+  for (int seed = 1; seed <= weak_side_seeds && wanted("side35"); ++seed) {
+    runs.push_back({SIDE_PEAK, 35.0, uint64_t(seed), weak_dumps});
   }
+  for (int seed = 1; seed <= seeds && wanted("signal35"); ++seed) runs.push_back({SIGNAL, 35.0, uint64_t(seed), weak_dumps});
+  for (int seed = 1; seed <= seeds && wanted("phase35"); ++seed) runs.push_back({PHASE, 35.0, uint64_t(seed), weak_dumps});
+  for (int seed = 1; seed <= seeds && wanted("signal45"); ++seed) runs.push_back({SIGNAL, 45.0, uint64_t(seed), signal_dumps});
+  for (int seed = 1; seed <= seeds && wanted("noise"); ++seed) runs.push_back({NOISE, 0.0, uint64_t(seed), noise_dumps});
+  for (int seed = 1; seed <= seeds && wanted("side45"); ++seed) runs.push_back({SIDE_PEAK, 45.0, uint64_t(seed), side_dumps});
+  for (int seed = 1; seed <= seeds && wanted("side40"); ++seed) runs.push_back({SIDE_PEAK, 40.0, uint64_t(seed), side_dumps});
+  if (runs.empty()) {
+    std::printf("no case selected by '%s'\nFAILED\n", cases.c_str());
+    return 1;
+  }
+  std::printf("sample rate %.0f Msps, cases %s\n", sample_rate / 1e6, cases.c_str());
 
   std::atomic<size_t> next(0);
   std::vector<std::thread> workers;

@@ -47,11 +47,15 @@ LOCK_BOUND        ?= 64
 LOCK_WEAK_DUMPS   ?= 1100
 LOCK_WEAK_BOUND   ?= 1024
 LOCK_WEAK_SIDE    ?= 20
+LOCK_RATE         ?= 120e6
+LOCK_CASES        ?= all
+LOCK_DIR          ?= $(BUILD)/model/lock
 
 .PHONY: model-lock
 model-lock:
-	mkdir -p $(BUILD)/model/lock
-	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_SOURCES) $(MODEL_DIR)/lock.cpp -o $(BUILD)/model/lock/lock
-	cd $(BUILD)/model/lock && ./lock $(LOCK_SEEDS) $(LOCK_SIGNAL_DUMPS) $(LOCK_NOISE_DUMPS) $(LOCK_SIDE_DUMPS) \
-	  $(MODEL_JOBS) $(LOCK_BOUND) $(LOCK_WEAK_DUMPS) $(LOCK_WEAK_BOUND) $(LOCK_WEAK_SIDE) 2>&1 | tee lock.log
-	grep -q '^PASSED$$' $(BUILD)/model/lock/lock.log
+	mkdir -p $(LOCK_DIR)
+	$(CXX) $(MODEL_CXXFLAGS) -pthread $(MODEL_SOURCES) $(MODEL_DIR)/lock.cpp -o $(LOCK_DIR)/lock
+	cd $(LOCK_DIR) && ./lock $(LOCK_SEEDS) $(LOCK_SIGNAL_DUMPS) $(LOCK_NOISE_DUMPS) $(LOCK_SIDE_DUMPS) \
+	  $(MODEL_JOBS) $(LOCK_BOUND) $(LOCK_WEAK_DUMPS) $(LOCK_WEAK_BOUND) $(LOCK_WEAK_SIDE) $(LOCK_RATE) $(LOCK_CASES) \
+	  2>&1 | tee lock.log
+	grep -q '^PASSED$$' $(LOCK_DIR)/lock.log
