@@ -95,51 +95,48 @@ module lao_ifm_regs
   localparam int unsigned S_STAT_CFG = 10;
   localparam int unsigned NUM_SHADOW = 11;
 
-  function automatic logic [31:0] shadow_mask(input int unsigned s);
-    case (s)
-      S_NOTCH_CFG: return 32'h070F_1F0F;
-      S_SEED_RE:   return 32'h000F_FFFF;
-      S_SEED_IM:   return 32'h000F_FFFF;
-      S_BLANK_CFG: return 32'h000F_F1F3;
-      S_BLANK_THR: return 32'h0000_FFFF;
-      S_BLANK_WIN: return 32'h0FFF_007F;
-      S_DUTY_CFG:  return 32'h01FF_FF1F;
-      S_OUT_GAIN:  return 32'h0000_1FFF;
-      S_STAT_CFG:  return 32'h0000_001F;
-      default:     return 32'hFFFF_FFFF;
-    endcase
-  endfunction
+  // field masks, reset values and word addresses, entry S_x at index x
+  localparam logic [NUM_SHADOW-1:0][31:0] SHADOW_MASK = {
+    32'h0000_001F,  // STAT_CFG
+    32'h0000_1FFF,  // OUT_GAIN
+    32'h01FF_FF1F,  // DUTY_CFG
+    32'h0FFF_007F,  // BLANK_WIN
+    32'h0000_FFFF,  // BLANK_THR
+    32'h000F_F1F3,  // BLANK_CFG
+    32'h000F_FFFF,  // SEED_IM
+    32'h000F_FFFF,  // SEED_RE
+    32'hFFFF_FFFF,  // NOTCH_COUNT
+    32'hFFFF_FFFF,  // NOTCH_THR
+    32'h070F_1F0F   // NOTCH_CFG
+  };
 
-  function automatic logic [31:0] shadow_reset(input int unsigned s);
-    case (s)
-      S_NOTCH_CFG:   return 32'h0004_0F06 | (32'(NUM_NOTCH) << 24);
-      S_NOTCH_THR:   return 32'h8000_C000;
-      S_NOTCH_COUNT: return 32'h1000_0400;
-      S_BLANK_CFG:   return 32'h0005_00C1;
-      S_BLANK_THR:   return 32'h0000_1000;
-      S_BLANK_WIN:   return 32'h0070_0070;
-      S_DUTY_CFG:    return 32'h0040_0010;
-      S_OUT_GAIN:    return 32'h0000_0D80;
-      S_STAT_CFG:    return 32'h0000_0010;
-      default:       return 32'h0;
-    endcase
-  endfunction
+  localparam logic [NUM_SHADOW-1:0][31:0] SHADOW_RESET = {
+    32'h0000_0010,
+    32'h0000_0D80,
+    32'h0040_0010,
+    32'h0070_0070,
+    32'h0000_1000,
+    32'h0005_00C1,
+    32'h0000_0000,
+    32'h0000_0000,
+    32'h1000_0400,
+    32'h8000_C000,
+    32'h0004_0F06 | (32'(NUM_NOTCH) << 24)
+  };
 
-  function automatic logic [9:0] shadow_addr(input int unsigned s);
-    case (s)
-      S_NOTCH_CFG:   return A_NOTCH_CFG;
-      S_NOTCH_THR:   return A_NOTCH_THR;
-      S_NOTCH_COUNT: return A_NOTCH_COUNT;
-      S_SEED_RE:     return A_SEED_RE;
-      S_SEED_IM:     return A_SEED_IM;
-      S_BLANK_CFG:   return A_BLANK_CFG;
-      S_BLANK_THR:   return A_BLANK_THR;
-      S_BLANK_WIN:   return A_BLANK_WIN;
-      S_DUTY_CFG:    return A_DUTY_CFG;
-      S_OUT_GAIN:    return A_OUT_GAIN;
-      default:       return A_STAT_CFG;
-    endcase
-  endfunction
+  localparam logic [NUM_SHADOW-1:0][9:0] SHADOW_ADDR = {
+    A_STAT_CFG,
+    A_OUT_GAIN,
+    A_DUTY_CFG,
+    A_BLANK_WIN,
+    A_BLANK_THR,
+    A_BLANK_CFG,
+    A_SEED_IM,
+    A_SEED_RE,
+    A_NOTCH_COUNT,
+    A_NOTCH_THR,
+    A_NOTCH_CFG
+  };
 
   function automatic logic [31:0] clamp(input logic [31:0] v, input logic [31:0] lo,
                                         input logic [31:0] hi);
@@ -340,11 +337,11 @@ module lao_ifm_regs
   end
 
   for (genvar s = 0; s < NUM_SHADOW; s++) begin : g_shadow
-    localparam logic [31:0] MASK = shadow_mask(s);
+    localparam logic [31:0] MASK = SHADOW_MASK[s];
     always_ff @(posedge clk) begin
       if (!unit_rst_n) begin
-        shadow[s] <= shadow_reset(s);
-      end else if (write_now && write_word == shadow_addr(s)) begin
+        shadow[s] <= SHADOW_RESET[s];
+      end else if (write_now && write_word == SHADOW_ADDR[s]) begin
         shadow[s] <= (shadow[s] & ~(write_bytes & MASK)) | (write_bits & MASK);
       end
     end
