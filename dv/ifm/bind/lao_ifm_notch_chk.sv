@@ -41,12 +41,25 @@ module lao_ifm_notch_chk
   assert property (@(posedge clk) !armed || z_mag < ONE)
   else $error("notch rule zero_inside: |z|^2 = %0d reaches 2^36 (z = %0d, %0d)", z_mag, z_re, z_im);
 
-  // While frozen the zero moves only by a seed, a reset or the pull back from the limit.
+  // While frozen the zero moves only by the pull back from the limit, or by a seed or a reset that
+  // came with the sample which updates it, five edges before the check.
+  localparam int unsigned ZERO_UPDATE = 5;
+
+  logic [ZERO_UPDATE-1:0] tagged_q;
+  logic                   tagged_then;
+
+  always_ff @(posedge clk) begin
+    tagged_q <= {tagged_q[ZERO_UPDATE-2:0],
+                 up_valid && (up_tags.command || up_tags.apply || up_reset_down)};
+  end
+
+  assign tagged_then = tagged_q[ZERO_UPDATE-1];
+
   a_zero_held_frozen :
   assert property (@(posedge clk) armed && $past(armed) && frozen && $past(frozen) &&
                    (z_re != $past(z_re) || z_im != $past(z_im)) |->
-                   (z_re == '0 && z_im == '0) ||
-                   (z_re == seed_re && z_im == seed_im) ||
+                   (tagged_then && z_re == '0 && z_im == '0) ||
+                   (tagged_then && z_re == seed_re && z_im == seed_im) ||
                    ($past(z_mag) >= ZLIM && z_re == $past(z_re) - ($past(z_re) >>> 14) &&
                     z_im == $past(z_im) - ($past(z_im) >>> 14)))
   else $error("notch rule zero_held_frozen: z moved from %0d, %0d to %0d, %0d while frozen",
