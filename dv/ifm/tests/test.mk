@@ -18,8 +18,7 @@ test-ifm-model:
 IFM_TOP_TESTS := ifm-top-stream ifm-top-rates ifm-top-traffic ifm-top-apply ifm-top-commands \
                  ifm-top-duty ifm-top-saturation ifm-top-reset ifm-top-strobe ifm-top-overrun \
                  ifm-top-access
-IFM_MIN_TESTS := ifm-top-min-stream ifm-top-min-access ifm-top-min-commands ifm-top-min-reset \
-                 ifm-top-min-duty ifm-top-min-strobe
+IFM_MIN_TESTS := $(subst ifm-top-,ifm-top-min-,$(IFM_TOP_TESTS))
 TESTS += $(IFM_TOP_TESTS) $(IFM_MIN_TESTS)
 
 IFM_TB_PLUSARGS_ifm_default := +num_notch=4 +lookahead=128
