@@ -1,6 +1,3 @@
-// Hand-worked cases of the bit-exact model. Every expected value below is derived from the
-// arithmetic note in the comment above its check, never taken from a model run. A unit takes the
-// settings given to step only with an apply tag, so the first sample of each case carries one.
 #include <cstdio>
 #include <string>
 
@@ -35,6 +32,9 @@ ifm::StageCmd command(ifm::Op op, int32_t seed_re = 0, int32_t seed_im = 0) {
 }
 
 // ROUNDING OF THE POLE PRODUCT
+// Each expected value is worked out by hand from the arithmetic note in the comment above its
+// check. A unit takes the settings given to step only with an apply tag, so the first sample of
+// each case carries one.
 void check_rounding() {
   const ifm::NotchCfg cfg;  // r = 6
   const ifm::StageCmd none;
