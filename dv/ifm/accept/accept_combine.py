@@ -37,7 +37,7 @@ def main():
             failures.append(f"{path}: run failed its checks")
         runs.setdefault(figures["case"], []).append(figures)
 
-    print("case   seeds  design loss  float loss  largest diff  target  engaged  engage time  blanked")
+    print("case   seeds  design loss  bit-exact loss  float loss  largest diff  target  engaged  engage time  blanked")
     for case, target in TARGET_LOSS.items():
         rows = runs.get(case, [])
         if len(rows) != seeds:
@@ -45,11 +45,12 @@ def main():
             continue
         dut = sum(float(row["dut_loss"]) for row in rows) / seeds
         flt = sum(float(row["float_loss"]) for row in rows) / seeds
+        fixed = sum(float(row["fixed_loss"]) for row in rows) / seeds
         diff = max(abs(float(row["diff"])) for row in rows)
         engage = max(int(row["dut_engage"]) for row in rows)
         masks = sorted({row["dut_mask"] for row in rows})
         blanked = sum(float(row["dut_blanked"]) for row in rows) / seeds
-        print(f"{case:6} {seeds:5}  {dut:8.2f} dB  {flt:7.2f} dB  {diff:9.2f} dB  {target:4.1f} dB"
+        print(f"{case:6} {seeds:5}  {dut:8.2f} dB  {fixed:11.2f} dB  {flt:7.2f} dB  {diff:9.2f} dB  {target:4.1f} dB"
               f"  {','.join(masks):7}  {engage:11}  {blanked:.2e}")
         if dut > target:
             failures.append(f"{case}: design loss {dut:.2f} dB over {target} dB")

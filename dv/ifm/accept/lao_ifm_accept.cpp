@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <deque>
 #include <random>
 
 #include "lao_codes.h"
@@ -27,6 +28,26 @@ bool mask_ok(unsigned mask, const CaseTargets& target) {
   if (mask & (mask + 1)) return false;
   if (target.mask == 0) return mask == 0;
   return (mask & target.mask) == target.mask;
+}
+
+// Output gain of software: the output back to half the input's rms level, never below unity,
+// with the finest mantissa of at most 8 bits.
+void choose_gain(double input_power, double output_power, uint32_t& mant, uint32_t& shift) {
+  mant = 128;
+  shift = 13;
+  if (output_power <= 0.0) return;
+  const double gain = 0.5 * std::sqrt(input_power / output_power);
+  if (gain < 1.5) return;
+  for (int t = 20; t >= 7; --t) {
+    const double m = std::round(gain * std::ldexp(1.0, t - 6));
+    if (m <= 255.0) {
+      mant = uint32_t(m);
+      shift = uint32_t(t);
+      return;
+    }
+  }
+  mant = 255;
+  shift = 7;
 }
 
 }  // namespace
@@ -89,7 +110,7 @@ CaseSetup make_case(const std::string& name, uint64_t seed) {
   return setup;
 }
 
-Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
+Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut, Front* fixed) {
   Result result;
   GenConfig clean = setup.gen;
   clean.tones.clear();
@@ -109,6 +130,8 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
   Cn0Meter reference_meter(reference, length.warm_samples, length.blocks);
   Cn0Meter float_meter(gen, length.warm_samples, length.blocks);
   Cn0Meter dut_meter(gen, length.warm_samples, length.blocks);
+  Cn0Meter fixed_meter(gen, length.warm_samples, length.blocks);
+  std::deque<IqSample> fixed_outputs;
 
   // whole statistics windows inside the measured span
   const uint64_t window = uint64_t(1) << kWindowShift;
@@ -129,11 +152,43 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
     while (dut->pop(out)) {
       const uint64_t k = dut_outputs++;
       if (k >= uint64_t(lookahead)) dut_meter.add(k - lookahead, out.i, out.q);
+      if (!fixed) continue;
+      if (fixed_outputs.empty()) {
+        ++result.mismatches;
+        continue;
+      }
+      const IqSample expected = fixed_outputs.front();
+      fixed_outputs.pop_front();
+      if (expected.i != out.i || expected.q != out.q) {
+        if (result.mismatches++ < 5) {
+          std::printf("output sample %llu: design (%d, %d), bit-exact model (%d, %d)\n", (unsigned long long)k,
+                      out.i, out.q, expected.i, expected.q);
+        }
+      }
     }
   };
 
+  // power over the window ahead of the gain setting
+  const uint64_t gain_sample = length.warm_samples / 2;
+  const uint64_t power_start = gain_sample > window ? gain_sample - window : 0;
+  double input_power = 0.0, output_power = 0.0;
+  Cfg staged;
+  bool apply = false;
+
   for (uint64_t n = 0; n < total; ++n) {
+    if (n == gain_sample) {
+      choose_gain(input_power, output_power, result.gain_mant, result.gain_shift);
+      if (result.gain_shift != 13 || result.gain_mant != 128) {
+        staged.gain.mant = result.gain_mant;
+        staged.gain.shift = int(result.gain_shift);
+        apply = true;
+        if (dut) dut->apply_gain(result.gain_mant, result.gain_shift);
+      }
+    }
+    if (apply && n == gain_sample + uint64_t(lookahead)) model.set_cfg(staged);
+
     const IqSample sample = adc.convert(gen.next());
+    if (n >= power_start && n + lookahead < gain_sample) input_power += double(sample.i) * sample.i + double(sample.q) * sample.q;
     const IqSample clean_sample = reference_adc.convert(reference.next());
     reference_meter.add(n, clean_sample.i, clean_sample.q);
 
@@ -142,6 +197,7 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
     if (n >= uint64_t(lookahead)) {
       const uint64_t source = n - lookahead;
       float_meter.add(source, step.x.real(), step.x.imag());
+      if (source >= power_start && source < gain_sample) output_power += std::norm(step.x);
       if (step.blanked && (source >> kWindowShift) <= end_window) ++float_blanked[source >> kWindowShift];
     }
     if (n >= length.warm_samples) {
@@ -167,6 +223,13 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
       in_pulse = gen.in_pulse();
     }
 
+    if (fixed) {
+      Tags tags;
+      tags.apply = apply && n == gain_sample;
+      const OutStage::Out expected = fixed->step(sample.i, sample.q, tags, staged, StageCmd());
+      fixed_outputs.push_back(IqSample{expected.i, expected.q});
+      if (n >= uint64_t(lookahead)) fixed_meter.add(n - lookahead, expected.i, expected.q);
+    }
     if (dut) {
       dut->push(sample);
       take_dut_outputs();
@@ -181,6 +244,7 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
   // figures
   result.ref_cn0 = reference_meter.cn0();
   result.float_loss = result.ref_cn0 - float_meter.cn0();
+  if (fixed) result.fixed_loss = result.ref_cn0 - fixed_meter.cn0();
   result.float_mask = model.engaged_mask();
   result.float_engage = model.first_engage[0];
   for (int k = 0; k < num_notch; ++k) {
@@ -248,6 +312,18 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
   if (target.check_engage && (result.dut_engage < 0 || result.dut_engage > target.engage_limit)) {
     fail(format("design engaged after %.0f samples, limit %.0f", double(result.dut_engage), double(target.engage_limit)));
   }
+  if (fixed) {
+    if (result.mismatches || !fixed_outputs.empty()) {
+      fail(format("%.0f output samples differ from the bit-exact model, %.0f left over", double(result.mismatches),
+                  double(fixed_outputs.size())));
+    }
+    const auto& snapshots = fixed->snapshots();
+    for (size_t j = 0; j < snapshots.size(); ++j) {
+      const int64_t count = dut->window_blanked(j);
+      if (count >= 0 && uint32_t(count) != snapshots[j].blanked) ++result.snapshot_mismatches;
+    }
+    if (result.snapshot_mismatches) fail(format("SNAP_BLANKED differs from the bit-exact model in %.0f windows%.0s", double(result.snapshot_mismatches), 0.0));
+  }
   if (target.clean && result.dut_blanked > 1e-4) fail(format("design blanked fraction %.2e, limit %.0e", result.dut_blanked, 1e-4));
   if (target.clean && result.dut_loss > target.loss) fail(format("design loss %.2f dB, target %.2f dB", result.dut_loss, target.loss));
   return result;
@@ -255,18 +331,19 @@ Result run_case(const CaseSetup& setup, const RunLength& length, Dut* dut) {
 
 void print_result(const CaseSetup& setup, uint64_t seed, const Result& result) {
   std::printf(
-      "FIGURES case=%s seed=%llu ref_cn0=%.3f dut_loss=%.3f float_loss=%.3f diff=%.3f target_loss=%.2f "
+      "FIGURES case=%s seed=%llu ref_cn0=%.3f dut_loss=%.3f float_loss=%.3f fixed_loss=%.3f diff=%.3f target_loss=%.2f "
       "dut_mask=%u float_mask=%u dut_engage=%lld float_engage=%lld dut_engage_irqs=%u "
       "dut_disengage_irqs=%u float_engage_events=%llu float_disengage_events=%llu "
       "dut_blanked=%.3e float_blanked=%.3e pulse_zero_step=%.3e quiet_zero_step=%.3e pulse_spans=%llu "
-      "adc_clipped=%llu\n",
+      "adc_clipped=%llu mismatches=%llu gain=%u/2^%u float_disengage_measured=%llu\n",
       setup.name.c_str(), (unsigned long long)seed, result.ref_cn0, result.dut_loss, result.float_loss,
-      result.dut_loss - result.float_loss, setup.target.loss, result.dut_mask, result.float_mask,
+      result.fixed_loss, result.dut_loss - result.float_loss, setup.target.loss, result.dut_mask, result.float_mask,
       (long long)result.dut_engage, (long long)result.float_engage, result.dut_engage_irqs,
       result.dut_disengage_irqs, (unsigned long long)result.float_engage_events,
       (unsigned long long)result.float_disengage_events, result.dut_blanked, result.float_blanked,
       result.pulse_zero_step, result.quiet_zero_step, (unsigned long long)result.pulse_spans,
-      (unsigned long long)result.adc_clipped);
+      (unsigned long long)result.adc_clipped, (unsigned long long)result.mismatches, result.gain_mant,
+      result.gain_shift - 6, (unsigned long long)result.measured_disengage);
   for (const std::string& text : result.failures) std::printf("check failed: %s\n", text.c_str());
 }
 

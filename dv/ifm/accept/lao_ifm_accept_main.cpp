@@ -17,9 +17,11 @@ namespace {
 // REGISTERS
 constexpr uint32_t kId = 0x000;
 constexpr uint32_t kBuild = 0x004;
+constexpr uint32_t kCtrl = 0x008;
 constexpr uint32_t kStatus = 0x00C;
 constexpr uint32_t kIrqStatus = 0x010;
 constexpr uint32_t kIrqEnable = 0x014;
+constexpr uint32_t kOutGain = 0x080;
 constexpr uint32_t kSnapSeq = 0x100;
 constexpr uint32_t kSnapBlanked = 0x118;
 
@@ -103,6 +105,12 @@ class RtlDut : public ifm::Dut {
             (unsigned long long)pushed_);
     }
     mask_ = (read_now(kStatus) >> 8) & 0xFu;
+  }
+
+  void apply_gain(uint32_t mant, uint32_t shift) override {
+    write_now(kOutGain, mant | (shift << 8));
+    write_now(kCtrl, 1);
+    for (int k = 0; k < 3; ++k) cycle();
   }
 
   unsigned engaged_mask() const override { return mask_; }
@@ -282,7 +290,8 @@ int main(int argc, char** argv) {
   try {
     const ifm::CaseSetup setup = ifm::make_case(name, seed);
     RtlDut dut(context.get());
-    const ifm::Result result = ifm::run_case(setup, length, &dut);
+    ifm::Front fixed(dut.num_notch(), dut.lookahead());
+    const ifm::Result result = ifm::run_case(setup, length, &dut, &fixed);
     ifm::print_result(setup, seed, result);
     std::printf("%s %s seed %llu length %s\n", result.pass ? "PASS" : "FAIL", test.c_str(),
                 (unsigned long long)seed, full ? "full" : "short");

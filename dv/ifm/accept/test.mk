@@ -3,22 +3,26 @@ IFM_ACCEPT_TESTS := $(addprefix ifm-accept-,$(IFM_ACCEPT_CASES))
 TESTS += $(IFM_ACCEPT_TESTS)
 
 # HARNESS BUILD
-# One build of the front end with the acceptance harness serves every case, at both lengths.
+# One build of the front end with the acceptance harness serves every case, at both lengths. The
+# bound checkers are left out: with them a case ran 35 times slower (126 s against 3.7 s for the
+# shortened CW case), and the top-level tests run them on the same design.
 IFM_ACCEPT_DIR  := $(ROOT)/dv/ifm/accept
 IFM_ACCEPT_TB   := $(BUILD)/ifm-accept/tb/Vlao_ifm_top
 IFM_ACCEPT_CPP  := $(IFM_ACCEPT_DIR)/lao_ifm_accept_main.cpp $(IFM_ACCEPT_DIR)/lao_ifm_accept.cpp \
                    $(IFM_ACCEPT_DIR)/lao_ifm_cn0.cpp $(ROOT)/dv/ifm/gen/lao_ifm_gen.cpp \
-                   $(ROOT)/dv/ifm/model/lao_ifm_float.cpp $(ROOT)/dv/gen/lao_codes.cpp
+                   $(ROOT)/dv/ifm/model/lao_ifm_float.cpp $(ROOT)/dv/ifm/model/lao_ifm_model.cpp \
+                   $(ROOT)/dv/gen/lao_codes.cpp
 IFM_ACCEPT_INC  := -I$(IFM_ACCEPT_DIR) -I$(ROOT)/dv/ifm/gen -I$(ROOT)/dv/ifm/model -I$(ROOT)/dv/gen
 IFM_ACCEPT_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
-IFM_ACCEPT_DEPS := $(wildcard $(RTL_DIR)/ifm/*.sv $(RTL_DIR)/ifm/*.f $(RTL_DIR)/common/*.sv \
+IFM_ACCEPT_DEPS := $(wildcard $(RTL_DIR)/ifm/*.sv $(RTL_DIR)/ifm/*.f $(RTL_DIR)/ifm/builds/*.f \
+                     $(RTL_DIR)/common/*.sv $(ROOT)/dv/ifm/bind/*.sv \
                      $(IFM_ACCEPT_DIR)/*.cpp $(IFM_ACCEPT_DIR)/*.h $(ROOT)/dv/ifm/gen/* \
-                     $(ROOT)/dv/ifm/model/lao_ifm_float.* $(ROOT)/dv/ifm/model/lao_ifm_model.h)
+                     $(ROOT)/dv/ifm/model/lao_ifm_float.* $(ROOT)/dv/ifm/model/lao_ifm_model.*)
 
 $(IFM_ACCEPT_TB): $(IFM_ACCEPT_DEPS)
 	rm -rf $(BUILD)/ifm-accept/tb
 	$(call sim_cpp_build,$(BUILD)/ifm-accept/tb,lao_ifm_top,$(IFM_ACCEPT_VFLAGS) \
-	  -CFLAGS "-std=c++17 -O2 $(IFM_ACCEPT_INC)" -F $(RTL_DIR)/ifm/ifm.f $(IFM_ACCEPT_CPP))
+	  -CFLAGS "-std=c++17 -O2 $(IFM_ACCEPT_INC)" -F $(RTL_DIR)/ifm/builds/ifm_default.f $(IFM_ACCEPT_CPP))
 
 TEST_PREREQS += $(IFM_ACCEPT_TB)
 
@@ -63,7 +67,9 @@ accept-ifm-full: $(IFM_ACCEPT_TB)
 # CHAIN WITH THE TRACKING BLOCK
 # The front end with its reset settings in front of the one-engine tracking block, under the
 # tracking block's own harness. The harness is built for a top named lao_top, so the chain top's
-# model takes that name.
+# model takes that name. The front end's file list is read without a build's parameters, which
+# would go to the chain top, so it runs at its defaults. The tracking block's checkers are in, the
+# front end's are left out as in the acceptance build.
 IFM_CHAIN_TB    := $(BUILD)/ifm-chain/tb/Vlao_top
 IFM_CHAIN_CPP   := $(wildcard $(ROOT)/dv/tb/*.cpp) $(IFM_ACCEPT_DIR)/lao_ifm_chain.cpp \
                    $(ROOT)/dv/ifm/gen/lao_ifm_gen.cpp $(ROOT)/dv/model/lao_model.cpp \
