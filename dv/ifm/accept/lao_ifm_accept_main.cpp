@@ -54,6 +54,7 @@ class RtlDut : public ifm::Dut {
     idle_bus();
     dut_->eval();
     for (int k = 0; k < 4; ++k) cycle();
+    in_reset_ = false;
     dut_->rst_n = 1;
     for (int k = 0; k < 6; ++k) cycle();
 
@@ -183,7 +184,10 @@ class RtlDut : public ifm::Dut {
     dut_->clk = 1;
     dut_->eval();
     ++cycles_;
-    if (dut_->out_valid) {
+    // From a random initial state out_valid may be high until the cycle after E2 of the reset.
+    if (in_reset_) {
+      if (dut_->out_valid && cycles_ > 3) error("out_valid high after E2 of the reset");
+    } else if (dut_->out_valid) {
       outputs_.push_back(ifm::IqSample{int8_t(dut_->out_i), int8_t(dut_->out_q)});
       ++received_;
     }
@@ -256,6 +260,7 @@ class RtlDut : public ifm::Dut {
 
   std::unique_ptr<Vlao_ifm_top> dut_;
   int num_notch_ = 4, lookahead_ = 128;
+  bool in_reset_ = true;
   uint64_t cycles_ = 0, pushed_ = 0, received_ = 0;
   std::deque<ifm::IqSample> outputs_;
 
