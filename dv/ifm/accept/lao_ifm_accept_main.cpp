@@ -17,9 +17,11 @@ namespace {
 // REGISTERS
 constexpr uint32_t kId = 0x000;
 constexpr uint32_t kBuild = 0x004;
+constexpr uint32_t kCtrl = 0x008;
 constexpr uint32_t kStatus = 0x00C;
 constexpr uint32_t kIrqStatus = 0x010;
 constexpr uint32_t kIrqEnable = 0x014;
+constexpr uint32_t kOutGain = 0x080;
 constexpr uint32_t kSnapSeq = 0x100;
 constexpr uint32_t kSnapBlanked = 0x118;
 
@@ -52,6 +54,7 @@ class RtlDut : public ifm::Dut {
     idle_bus();
     dut_->eval();
     for (int k = 0; k < 4; ++k) cycle();
+    in_reset_ = false;
     dut_->rst_n = 1;
     for (int k = 0; k < 6; ++k) cycle();
 
@@ -103,6 +106,12 @@ class RtlDut : public ifm::Dut {
             (unsigned long long)pushed_);
     }
     mask_ = (read_now(kStatus) >> 8) & 0xFu;
+  }
+
+  void apply_gain(uint32_t mant, uint32_t shift) override {
+    write_now(kOutGain, mant | (shift << 8));
+    write_now(kCtrl, 1);
+    for (int k = 0; k < 3; ++k) cycle();
   }
 
   unsigned engaged_mask() const override { return mask_; }
@@ -175,7 +184,10 @@ class RtlDut : public ifm::Dut {
     dut_->clk = 1;
     dut_->eval();
     ++cycles_;
-    if (dut_->out_valid) {
+    // From a random initial state out_valid may be high until the cycle after E2 of the reset.
+    if (in_reset_) {
+      if (dut_->out_valid && cycles_ > 3) error("out_valid high after E2 of the reset");
+    } else if (dut_->out_valid) {
       outputs_.push_back(ifm::IqSample{int8_t(dut_->out_i), int8_t(dut_->out_q)});
       ++received_;
     }
@@ -248,6 +260,7 @@ class RtlDut : public ifm::Dut {
 
   std::unique_ptr<Vlao_ifm_top> dut_;
   int num_notch_ = 4, lookahead_ = 128;
+  bool in_reset_ = true;
   uint64_t cycles_ = 0, pushed_ = 0, received_ = 0;
   std::deque<ifm::IqSample> outputs_;
 
@@ -282,7 +295,8 @@ int main(int argc, char** argv) {
   try {
     const ifm::CaseSetup setup = ifm::make_case(name, seed);
     RtlDut dut(context.get());
-    const ifm::Result result = ifm::run_case(setup, length, &dut);
+    ifm::Front fixed(dut.num_notch(), dut.lookahead());
+    const ifm::Result result = ifm::run_case(setup, length, &dut, &fixed);
     ifm::print_result(setup, seed, result);
     std::printf("%s %s seed %llu length %s\n", result.pass ? "PASS" : "FAIL", test.c_str(),
                 (unsigned long long)seed, full ? "full" : "short");
