@@ -581,7 +581,9 @@ A few further rules complete the command behaviour.
   the bound that Loop processor arithmetic, section Lock detectors and C/N0, gives for its C/N0.
   Below 40 dB-Hz that bound includes the side-peak monitor's confirmation of the main peak (1,024
   dumps at 35 dB-Hz), so a smaller ``PULL_IN`` can release a channel that tracks correctly.
-* A handoff start takes the shadow settings as they stand when the acquisition result arrives.
+* A handoff start takes the shadow settings as they stand when the acquisition result arrives,
+  except ``ST_CARR_PHASE``: a noncoherent search gives no carrier phase, so the started channel's
+  carrier phase is 0 on the handoff sample ``time_at``.
 * A result that detects is handed off only when ``time_at - now``, taken modulo 2^64, is from 64 to
   2^32 samples, now being the time of the next sample to issue in the cycle in which control takes
   the result. This is the window of a start sample, so a handoff sample that has passed never

@@ -165,7 +165,9 @@ struct SearchOutcome {
 
 // HANDOFF INTO THE CHANNEL
 // A measurement strobe shortly after the handoff sample latches the started channel before its
-// first dump, so the latch must hold the model's handoff phase run on at the handoff rate.
+// first dump, so the latch must hold the model's handoff phase run on at the handoff rate, and a
+// carrier run on from phase 0 at the handoff sample. The search stages a carrier phase, which the
+// handoff must not take.
 
 constexpr uint64_t kMeasLag = 64;  // samples after the handoff sample
 
@@ -191,6 +193,12 @@ void check_handoff(Bench& bench, unsigned chan, uint8_t tag) {
   if (!latch) return;
   uint32_t chip = 0, frac = 0, epochs = 0;
   tb::AcqScoreboard::handoff_phase(*handoff, at, chip, frac, epochs);
+  const uint64_t carrier = uint64_t(int64_t(handoff->carr_freq)) * (at - handoff->time_at);
+  bench.check(latch->carr_phase == static_cast<uint32_t>(carrier) &&
+                  latch->carr_cycles == static_cast<uint32_t>(carrier >> 32),
+              "channel %u after the handoff: carrier cycles %d phase 0x%08x, expected %d 0x%08x", chan,
+              static_cast<int32_t>(latch->carr_cycles), latch->carr_phase, static_cast<int32_t>(carrier >> 32),
+              static_cast<uint32_t>(carrier));
   bench.check(latch->chip == chip && latch->frac == frac && latch->epochs == epochs &&
                   latch->carr_freq == handoff->carr_freq && latch->code_rate == handoff->code_rate,
               "channel %u after the handoff: chip %u/%u frac %u/%u epochs %u/%u freq %d/%d rate %u/%u "
@@ -226,6 +234,7 @@ SearchOutcome run_search(Bench& bench, const SearchRun& run) {
   stage_search(bench, run.chan, run.search, run.code_len, sec_len, aiding.carr_freq, aiding.code_rate,
                kBinStep,
                aiding.start_chip, aiding.sec_phase, true);
+  bench.write_ok(LAO_CH_BASE(run.chan) + LAO_CH_ST_CARR_PHASE, 0x9E3779B9u ^ (uint32_t(run.tag) << 24));
   bench.write_ok(LAO_CH_BASE(run.chan) + LAO_CH_REC_EN, 0);
   const unsigned compared = bench.acq.compared();
   bench.command(run.chan, LAO_OP_ACQUIRE, run.tag, Expect::done());
