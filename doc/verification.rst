@@ -414,10 +414,10 @@ detections.
 Results
 ~~~~~~~
 
-All results are for seed 1. The figures in both tables were measured on the RTL before the
-registered reset, the pipelining, the RAM macros and the new lock detector. Since then the shortened
-tests have been rerun in ``make test`` (the README gives their state), and no release length has
-been repeated. The first table is the shortened length (``make test-accept-<name>``).
+All results are for seed 1. The figures of the first table, the shortened length (``make
+test-accept-<name>``), were measured on the RTL before the registered reset, the pipelining, the RAM
+macros and the new lock detector. Since then the shortened tests have been rerun in ``make test``
+(the README gives their state).
 
 .. list-table::
    :header-rows: 1
@@ -447,10 +447,11 @@ been repeated. The first table is the shortened length (``make test-accept-<name
        -0.079 chip from the true phase. Without the signal: not detected (peak 477, second 458).
      - pass
 
-The release length has been run for the four tests below. ``test-accept-jitter`` (about 11 hours
-at the speed of the shortened run), ``test-accept-acq`` and the range tests of ``no_acq``,
-``no_data`` and ``no_vevl`` have not been run at release length, and ``make accept-full`` as a whole
-has not been run.
+The second table is the release length, run on the release harnesses of this release's RTL with
+``make <target> ACCEPT_LENGTH=full``, the parts that ``make accept-full`` runs. The machine was
+shared with other jobs at a load of 40 to 55 on 8 cores while they ran, so the wall clock of each
+run is several times what a free core gives. Runs that had not ended at the time of writing are
+listed under Known issues in the README with how far they got.
 
 .. list-table::
    :header-rows: 1
@@ -459,20 +460,23 @@ has not been run.
    * - target
      - figure
      - result
-   * - ``make test-accept-sidepeak ACCEPT_LENGTH=full``
-     - 20 of 20 runs corrected, reported at dump 32, 64 or 96 and settled within 0.033 chip
+   * - ``test-accept-load``
+     - five passes with fresh plans, each with 1336 to 1374 dumps, 48 measurement records and 20
+       symbol records bit-exact, 80 of 80 cross cells hit, the racing search detected and its
+       release posted in PULL_IN. 4,485,894 cycles in 1,441 s.
      - pass
-   * - ``make test-accept-load ACCEPT_LENGTH=full``
-     - five passes with 5972 dumps, 240 measurement records and 84 symbol records bit-exact and 80 of
-       80 cross cells hit in each pass. This run used the earlier odd signal code length, so the
-       racing search did not detect (see below). It has not been repeated since.
-     - fail
-   * - ``make test-accept-range-one_engine ACCEPT_LENGTH=full``
+   * - ``test-accept-range-default``
      - every edge at 120 and 20 Msps with 13 to 56 dumps each, and one dump of 524,287 samples,
-       bit-exact
+       bit-exact. 6,468,661 cycles in 992 s.
      - pass
-   * - ``make test-accept-range-default ACCEPT_LENGTH=full``
-     - the same edges, rates and longest dump in the default build, bit-exact
+   * - ``test-accept-range-no_acq``
+     - the same edges, rates and longest dump, bit-exact. 1,832 s.
+     - pass
+   * - ``test-accept-range-no_data``
+     - the same edges, rates and longest dump, bit-exact. 1,381 s.
+     - pass
+   * - ``test-accept-range-one_engine``
+     - the same edges, rates and longest dump, bit-exact. 11,295,971 cycles in 515 s.
      - pass
 
 Acquisition at the top level
