@@ -1682,8 +1682,11 @@ module tb;
     rst_n = 0;
     disable fork;
     dump.valid   = 0;
-    // Requests presented during reset are taken at E3, the third edge after the one that first
-    // samples rst_n high. The handshake outputs fall with rst_n, irq from the cycle after E2.
+    // The handshake outputs fall in the cycle after E0, the edge that first samples rst_n low, and
+    // irq in the cycle after E2. Requests presented from E0 on are taken at E3, the third edge after
+    // the one that first samples rst_n high.
+    @(posedge clk);
+    #1;
     axil.awvalid = 1;
     axil.wvalid  = 1;
     axil.awaddr  = 14'(base(6) + R_CARR_PHASE);
@@ -1693,7 +1696,7 @@ module tb;
     axil.araddr  = 14'h000;
     axil.bready  = 1;
     axil.rready  = 1;
-    for (int edge_index = 0; edge_index < 4; edge_index++) begin
+    for (int edge_index = 1; edge_index < 4; edge_index++) begin
       @(posedge clk);
       `CHECK(!axil.awready && !axil.wready && !axil.arready && !dump.ready,
              "ready high during reset")
