@@ -57,7 +57,8 @@ def synth_table(build, units):
     for unit in units:
         folder = build / "syn" / unit
         figures = read_pairs(folder / "figures.txt", SYNTH_KEYS)
-        rows.append(f"| {unit} | {signed(figures['slack'])} | {signed(figures['estimate_slack'])} | "
+        label = unit[len("full-"):] if unit.startswith("full-") else f"{unit} build"
+        rows.append(f"| {label} | {signed(figures['slack'])} | {signed(figures['estimate_slack'])} | "
                     f"{int(figures['cells']):,} | {int(figures['registers']):,} | {figures['macros']} |")
     return rows
 
