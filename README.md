@@ -107,7 +107,10 @@ equivalence and gate-level runs are outside CI.
 | `make mutants` | the mutant table (deliberate test bugs, applied to copies) run against its tests |
 | `make accept-full` | every acceptance use case at release length, `ACCEPT_JOBS` processes side by side |
 | `make synth`, `make synth-<unit>`, `make synth-reduced` | synthesis of the default build, of one unit, or of the one-engine build without acquisition, at the ASAP7 slow corner |
+| `make synth-units` | synthesis of every unit at full size |
 | `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners, and equivalence of the routed netlist with the RTL |
+| `make pnr`, `make equiv` | every block of `PNR_BLOCKS`, `PNR_JOBS` (2) side by side |
+| `make figures` | the synthesis and layout tables below, from the reports of those runs; a missing report or figure fails |
 | `make gate-sim` | the synthesized intake and reduced-build netlists started from X in the simulator |
 
 ## Measured results
@@ -120,7 +123,7 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 66 registered tests, 65 pass and `top-review-handoff-late` fails in its late half as a known issue: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
+| tests | 66 registered tests, 65 pass and `top-review-handoff-late` fails in its late half as a known issue: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. This is the run of the revision before the reset and register-file changes, and the known issues say which tests were run again | `make test` |
 | formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
@@ -130,22 +133,42 @@ otherwise.
 | side-peak recovery | 3 of 3 corrected (shortened). At release length 20 of 20 were corrected within 100 dumps on an earlier RTL revision, before the registered reset and the new lock detector, and that run was not repeated | `make test-accept-sidepeak` |
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; the release length (50 + 50 trials) was not completed | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
-| synthesis, full default design, ASAP7 slow corner | 911,649 cells, 218,826 registers, 134 RAM macros; worst slack +10.5 ps with ideal clocks and unbuffered wires, on the loop processor divider, +6 ps by the synthesis tool's own layout estimate | `make synth` |
-| synthesis per unit, ideal clocks | on revisions of this release a few commits before the final RTL: nco +140.6 ps (155,484 cells), ctl -53.4 ps (164,902 cells, 20 macros, on the channel contexts), trk +194.0 ps (56,831 cells, 59 macros), acq +1.4 ps (113,563 cells, 32 macros); earlier releases: intake +321.1 ps (3,332), rep +9.6 ps (181,997), corr +61.6 ps (230,877), each at full size | `make synth-<unit> BLOCK_PARAMS_<unit>=` |
-| synthesis, one engine without acquisition | -41.7 ps with ideal clocks (control evaluator into the interrupt status), +3 ps by the synthesis tool's own layout estimate, on a revision before the last control changes | `make synth-reduced` |
-| gate level | the synthesized intake and reduced-build (177,190 cells) netlists leave reset from X with every control output known and pass their register test | `make gate-sim` |
-| layout, intake | setup +527.9 ps and hold +25.9 ps (slow), setup +1402.2 ps and hold +8.9 ps (fast), no router DRC, routed netlist proved equal to the RTL | `make pnr-intake`, `make equiv-pnr-intake` |
-| layout, nco at one engine | setup +149.0 / hold +19.1 ps (slow), +305.1 / +9.2 ps (fast), no DRC, proved equal (earlier revision) | `make pnr-nco`, `make equiv-pnr-nco` |
-| layout, rep at one engine | setup +98.2 / hold +23.6 ps (slow), +270.0 / +9.7 ps (fast), no DRC, proved equal (earlier revision) | `make pnr-rep`, `make equiv-pnr-rep` |
-| layout, corr at one engine | setup +496.0 / hold +33.3 ps (slow), +994.8 / +9.4 ps (fast), no DRC, proved equal | `make pnr-corr`, `make equiv-pnr-corr` |
-| layout, trk at one engine | setup +353.8 / hold +48.3 ps (slow), +1077.1 / +14.4 ps (fast), no DRC, synthesized and routed netlists proved equal, before the last trk timing change | `make pnr-trk`, `make equiv-pnr-trk` |
-| layout, acq at full size | setup +39.0 / hold +46.7 ps (slow), setup +173.7 / hold -62.1 ps (fast), no router DRC (third attempt; the second reached hold -17.3 ps with 376 DRC violations); synthesized and routed netlists proved equal | `make pnr-acq`, `make equiv-pnr-acq` |
-| layout, ctl at one engine | not closed: 590 router DRC violations around the output FIFO register-file macros and no signoff report (third attempt; best 358); synthesized and routed netlists proved equal before the last control changes | `make pnr-ctl`, `make equiv-pnr-ctl` |
+| synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
+| gate level | the synthesized intake and reduced-build (177,501 cells) netlists leave reset from X with every control output known and pass their register test | `make gate-sim` |
 
-The layouts and their equivalence proofs, the per-unit synthesis figures, the one-engine synthesis
-and the gate-level run are of earlier revisions, as each row says, and were not repeated on the final
-RTL. The full-design synthesis and the CI checks (lint, tests, synthesis lint, formal, coverage and
-mutants) are of the final RTL.
+### Synthesis and layout
+
+Synthesis runs at the ASAP7 slow corner against the 2,778 ps clock. The units are built at full
+size, the default build with eight engines and the reduced build with one engine and no
+acquisition. The first slack column uses ideal clocks and fan-out wire loads before buffering, the
+second the synthesis tool's estimate of the layout.
+
+| unit | worst slack, ideal clocks | by the layout estimate | cells | registers | macros |
+| --- | --- | --- | --- | --- | --- |
+| intake | +321.1 ps | +353.0 ps | 3,332 | 684 | 0 |
+| nco | +168.3 ps | +14.0 ps | 155,651 | 46,304 | 0 |
+| rep | +116.9 ps | +59.0 ps | 197,578 | 39,848 | 24 |
+| corr | +51.2 ps | +24.0 ps | 230,614 | 60,455 | 0 |
+| trk | +190.0 ps | +185.0 ps | 56,910 | 16,169 | 59 |
+| acq | +23.8 ps | +65.0 ps | 113,702 | 24,579 | 34 |
+| ctl | -234.2 ps | +4.0 ps | 159,005 | 32,962 | 34 |
+| default build | -150.7 ps | +9.0 ps | 911,456 | 218,827 | 150 |
+| reduced build | +75.4 ps | +12.0 ps | 177,501 | 49,109 | 86 |
+
+Layout runs at both corners (slow and fast). The NCO, replica, correlator, loop and control blocks
+are built with one engine, the acquisition engine at full size, `cmdq` is the command queue of
+control on its own, and `reduced` is the whole design at one engine without acquisition. Both
+netlists of each block are proved equal to the RTL.
+
+| block | setup / hold, slow | setup / hold, fast | router DRC | unrouted nets | instances | synthesized netlist | routed netlist |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
+| acq | +392.0 ps / +53.3 ps | +832.3 ps / +7.2 ps | 0 | 0 | 669,724 | proved | proved |
+| ctl | +405.2 ps / +25.0 ps | +920.0 ps / +8.0 ps | 0 | 0 | 173,387 | proved | proved |
+| cmdq | +896.6 ps / +26.2 ps | +1217.7 ps / +9.1 ps | 0 | 0 | 18,844 | proved | proved |
+
+Every figure of these two tables is of the final RTL of this release, from `make figures`.
+The nco, rep, corr and trk blocks and the reduced build have no layout on this RTL (see the known issues).
 
 ## Known issues
 
@@ -159,28 +182,39 @@ or hang is known in the RTL.
   hours with three jobs) do not fit in the time a run may take here. Both were started in an
   earlier revision and stopped before any process ended. Only the shortened runs of this release
   are figures, and the side-peak release figure in the table is from an earlier RTL revision.
-- Synthesis of the full default design meets the clock by only 10.5 ps with ideal clocks, on the
-  loop processor's divider. Runs of nearly the same RTL have moved by 50 to 100 ps, and the worst
-  endpoints move between units from run to run, so the margin is not robust. The unit runs of
-  control (-53.4 ps on the channel contexts, `make synth-ctl BLOCK_PARAMS_ctl=`) and of the
-  one-engine build without acquisition (-41.7 ps on control paths, `make synth-reduced`) missed on
-  revisions a few commits before this one and were not repeated.
-- Layout does not close in two blocks, after three attempts each:
-  - Control at one engine does not route. The best run left 358 router DRC violations between the
-    output FIFO register-file macros (590 in the last run, which also stopped at extraction with 81
-    layout faults, so it has no signoff timing), because the register-file pins sit next to the
-    supply straps. A command-queue test block fails the same way (782, `make pnr-cmdq`).
-  - The acquisition engine routes with no DRC violation in its last run but misses hold by 62.1 ps
-    at the fast corner on the two paths from `rst_n` through the handshake gates to
-    `ctl.req_ready` and `ctl.cancel_ready` (its best hold figure was -17.3 ps, with 376 DRC
-    violations, in the run before). The port clock latency range of the stock flow spans both
-    corners, so no hold repair can fit that port-to-port path at both corners.
-  - The reduced whole design was not laid out again on this RTL.
-- Equivalence was proved on earlier revisions of several blocks: intake, nco, rep and corr on the
-  layouts of an earlier release, and the synthesized and routed trk, acq and ctl netlists on this
-  release's RTL before the last timing changes in ctl and trk and the time-load fixes in ctl and
-  nco. The routed checks of acq and ctl only decide with the synthesis stages as hints (the checker
-  uses them to guide its search and does not trust them).
+- Synthesis misses the clock in two runs of the final RTL, and the 100 ps margin that the spread
+  of runs calls for was not reached. Control at full size misses by 234.2 ps (`make synth-units`)
+  and the default build by 150.7 ps (`make synth`) with ideal clocks, both from the evaluator's
+  channel contexts through the command queue pick to the read address of the queue's register
+  files. That net drives the address pins of twelve macros from one gate, and its slope before
+  buffering makes most of the miss (the layout estimate gives +4 ps and +9 ps). It became longer
+  when the queue moved from six 128 x 64 register files to twelve 64 x 64 ones. Control at one
+  engine misses by 251.8 ps from the input `nco.tload_issued` into the channel contexts with the
+  1,100 ps input budget, and its layout meets setup by 405.2 ps. The acquisition engine
+  (+23.8 ps), the correlator (+51.2 ps) and the reduced build (+75.4 ps) meet the clock by less
+  than 100 ps. No path was pipelined or restructured in this change, so the loop divider, the
+  channel contexts and the evaluator paths into the interrupt status remain as they were. A run of
+  the reduced build one revision earlier missed by 23.7 ps on the loop multiplier input, where this
+  one meets by 75.4 ps, which shows the spread.
+- Layout closes with no router violation and positive setup and hold slack at both corners on every
+  block laid out on the final RTL (table above). The nco, rep, corr and trk blocks and the
+  reduced build were not laid out again on this RTL for lack of time, so they have no layout
+  figure in this release.
+- The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
+  pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
+  router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
+  settings tried could not clear it. The single-port macros were not needed.
+- The equivalence proofs of the routed netlists still decide only with the synthesis stages as
+  hints, which the checker uses to guide its search and does not trust.
+- Of the checks of this change only these ran on the final RTL: `make lint`, `make elab`, the unit
+  tests of every unit (intake, nco, rep, corr, trk, acq, ctl, fifo and ram, 24 tests),
+  `test-top-reset` on seeds 1 to 3, `test-top-codes`, the NCO proofs `formal-nco_rsp` and
+  `formal-nco_seq`, and `make gate-sim`. The other top-level, design review and acceptance tests,
+  coverage, mutants and the other proofs did not finish on a machine shared by eight jobs, and
+  their figures in the table are of the revision before. `test-accept-range-one_engine` was
+  stopped by its 1,800 s time limit there and has no result. A run of `test-top-reset` against the
+  former reset stage (the gate on the raw `rst_n`, applied to a copy of the RTL) fails on every
+  transfer placed at E0, as it must.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
   through the ports is known to hold an acquisition result until its handoff is late: a held
   output stream delays only its own channel's status record, and a backlog of one command on each
@@ -190,9 +224,6 @@ or hang is known in the RTL.
   the unit level (`make test-ctl-handoff-late`).
 - Below 40 dB-Hz the side-peak monitor does not reliably see a side peak, so a channel holding on
   one can be reported locked (seen in 1 of 4 development runs at 35 dB-Hz, outside `make model-lock`).
-- The handshake outputs are gated by the raw `rst_n` (one port-open signal from each unit's reset
-  register), which leaves a timed path from the `rst_n` port to eleven output ports (design review,
-  open). `rst_n` must be held low for three cycles.
 - The coverage build of the control unit testbench now compiles one generated C++ file of about
   12 MB, which took over 40 minutes on the loaded machine of the final run and was stopped there,
   so the coverage step of this release was not completed before the stop. It sets the wall clock
