@@ -219,13 +219,16 @@ $(foreach t,$(TESTS),$(if $(TEST_NEEDS_$(t)),$(eval run-test-$(t): | $(TEST_NEED
 # mutant-build only compiles a mutated copy, so that a fault that breaks the build is told apart
 # from one that a test kills.
 MUTANT_UNIT ?= intake
-MUTANT_TOP  ?= $(if $(filter common,$(MUTANT_UNIT)),lao_fifo,lao_$(MUTANT_UNIT))
+MUTANT_TOP  ?= $(if $(filter common,$(MUTANT_UNIT)),lao_fifo,$(if $(filter ifm,$(MUTANT_UNIT)),lao_ifm_top,lao_$(MUTANT_UNIT)))
 
+# The front end has a table of its own, drawn and run by the same scripts.
 mutants:
 	python3 $(ROOT)/dv/mutants/run.py --all
+	python3 $(ROOT)/dv/mutants/run.py --all --table $(ROOT)/dv/ifm/mutants/mutants.tsv
 
 mutant-build:
-	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style $(call unit_files,$(MUTANT_UNIT)) \
+	$(VERILATOR) --lint-only -Wno-fatal -Wno-lint -Wno-style \
+	  $(if $(filter ifm,$(MUTANT_UNIT)),-F $(RTL_DIR)/ifm/builds/ifm_default.f,$(call unit_files,$(MUTANT_UNIT))) \
 	  --top-module $(MUTANT_TOP)
 
 clean:
