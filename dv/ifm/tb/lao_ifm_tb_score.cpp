@@ -215,10 +215,11 @@ void Scoreboard::take_sample(int8_t i, int8_t q, uint64_t t) {
 }
 
 // The level is checked only where it is settled: a quiet stream, no bit in doubt and the last
-// change of status or enable at least two edges back.
+// write of status or enable at least four edges back. The specification does not say at which
+// edge an accepted write reaches its register, and irq follows one edge after that.
 void Scoreboard::check_irq(Vlao_ifm_top* dut, uint64_t t) {
   if (bench_.in_reset() || !bench_.ever_reset || t <= bench_.exit_e0 + 2) return;
-  if (!quiet(t, t) || t < irq_changed_edge_ + 3) return;
+  if (!quiet(t, t) || t < irq_changed_edge_ + 4) return;
   if ((irq_unknown_ & irq_enable) != 0) return;
   const bool expect = (irq_status_ & irq_enable) != 0;
   bench_.check(bool(dut->irq) == expect, "edge %llu: irq %d, expected %d (status 0x%02x, enable 0x%02x)",

@@ -255,6 +255,19 @@ IFM_TEST(test_access, "ifm-top-access") {
     bench.write(addr, 0xFFFFFFFF);
   }
 
+  // every word of the map read, and every word that no register occupies written
+  auto mapped = [nn](uint32_t addr) {
+    if (addr <= R_OVERRUN_COUNT || (addr >= R_NOTCH_CFG && addr <= R_STAGE_CMD)) return true;
+    if ((addr >= R_BLANK_CFG && addr <= R_DUTY_CFG) || addr == R_OUT_GAIN || addr == R_STAT_CFG) return true;
+    if (addr >= R_SNAP_SEQ && addr <= R_SNAP_DUTY) return true;
+    if (addr >= R_SNAP_SAT && addr < R_SNAP_SAT + 4u * uint32_t(nn)) return true;
+    return addr >= R_STAGE && addr < R_STAGE + 0x10u * uint32_t(nn) && (addr & 0xC) != 0xC;
+  };
+  for (uint32_t addr = 0; addr < 0x1000; addr += 4) {
+    bench.read(addr);
+    if (!mapped(addr)) bench.write(addr, uint32_t(bench.rng()));
+  }
+
   // read-only words ignore writes
   const uint32_t read_only[] = {R_ID, R_BUILD, R_STATUS, R_SNAP_SEQ, R_SNAP_IN_POWER, R_SNAP_DUTY,
                                 R_SNAP_SAT, R_STAGE, R_STAGE + 4, R_STAGE + 8};
@@ -316,6 +329,8 @@ IFM_TEST(test_access, "ifm-top-access") {
   bench.write(R_STAT_CFG, 31);
   bench.write(R_OUT_GAIN, 0x0080);
   bench.write(R_BLANK_CFG, blank_cfg(true, false, 0, 0x50));
+  bench.write(R_NOTCH_CFG, notch_cfg(0, 0, 0, 0));
+  bench.write(R_DUTY_CFG, 0x00000100);
   apply(bench);
   stream_for(bench, 2000);
 
@@ -324,10 +339,10 @@ IFM_TEST(test_access, "ifm-top-access") {
   read_live(bench);
   for (uint8_t strb = 0; strb < 16; ++strb) {
     bench.write(R_IRQ_ENABLE, uint32_t(bench.rng()), strb);
-    bench.run(4);
+    bench.run(6);
     bench.write(R_IRQ_STATUS, uint32_t(bench.rng()), strb);
     bench.write(R_STICKY, uint32_t(bench.rng()), strb);
-    bench.run(4);
+    bench.run(6);
     bench.read(R_IRQ_STATUS);
     bench.read(R_STICKY);
   }

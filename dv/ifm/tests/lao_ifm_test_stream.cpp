@@ -41,8 +41,9 @@ IFM_TEST(test_stream, "ifm-top-stream") {
   stream_for(bench, 200);
   seed_tones(bench);
 
+  // past 2^16 samples, where the blanker's count of samples since reset stops
   bool engaged = false;
-  for (int round = 0; round < 8; ++round) {
+  for (int round = 0; round < 14; ++round) {
     stream_for(bench, 5000);
     read_snapshot(bench);
     bench.read(R_STATUS);
