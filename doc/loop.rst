@@ -422,49 +422,59 @@ the end of its first confirmation run, update 1,024 (32 windows), whatever its c
 more window (1,056) is a sound margin.
 
 The figures below were measured on the fixed-point loop with ``make model-lock``: joint pilot
-tracking at 120 Msps with the 0.1-chip full-band spacing and the reset settings, 8 seeds per case,
-started on the true code phase and Doppler. The phase case starts 0.4 cycle off the carrier phase
-and the side-peak case one third of a chip early or late. A false lock is a window that closes
-with lock set while the code error is above 1/6 chip, or on noise alone.
+tracking with the 0.1-chip full-band spacing and the reset settings, 8 seeds per case, started on
+the true code phase and Doppler, at 120 Msps except the 35 dB-Hz side-peak case, which runs 20
+seeds at 20 Msps to keep its 1,100 dumps per run short. The side-peak cases start one third of a
+chip early or late. A false lock is a window that closes with lock set while the code error is above
+1/6 chip, or on noise alone. Each row names the cases given to ``LOCK_CASES``. The case that starts
+0.4 cycle off the carrier phase at 35 dB-Hz (``phase35``) was not run with the side-peak lock.
 
 .. list-table:: Lock detection with the reset settings
    :header-rows: 1
 
-   * - case
+   * - case (``LOCK_CASES``)
      - dumps per run
      - lock reported
      - losses after lock
      - false lock windows
-   * - signal, 45 dB-Hz
+   * - signal, 45 dB-Hz (``signal45``)
      - 160
-     - 8 of 8 at dump 32
+     - 8 of 8, at dump 32 (one at dump 64)
      - 0
      - 0 of 34
-   * - signal, 35 dB-Hz
-     - 160
-     - 8 of 8 at dump 32
+   * - signal, 35 dB-Hz (``signal35``)
+     - 1,100
+     - 8 of 8 at dump 1,024
      - 0
-     - 0 of 34
-   * - carrier phase 0.4 cycle off, 35 dB-Hz
-     - 160
-     - 8 of 8 at dump 64
-     - 0
-     - 0 of 34
-   * - noise alone
+     - 0 of 272
+   * - noise alone (``noise``)
      - 200
      - 0 of 8
      -
      - 0 of 48
-   * - nearest side peak, 45 dB-Hz
+   * - nearest side peak, 45 dB-Hz (``side45``)
      - 100
-     - 8 of 8 after the correction, by dump 96
+     - 8 of 8 after the correction, at dump 64 (one at dump 96)
      - 0
      - 0 of 24
-   * - nearest side peak, 40 dB-Hz
+   * - nearest side peak, 40 dB-Hz (``side40``)
      - 100
-     - 7 of 8 after the correction, by dump 96
+     - 0 of 8: all corrected by dump 96, then waiting for the confirmation run
      - 0
      - 0 of 24
+   * - nearest side peak, 35 dB-Hz, 20 Msps (``side35``, ``LOCK_RATE=20e6``)
+     - 1,100
+     - 0 of 20: 11 corrected by dump 300 and 18 by dump 1,100, none locked within the run, and the
+       2 left on the side peak never locked
+     - 0
+     - 0 of 680
+
+In the 35 dB-Hz side-peak case the monitor's window mean was 0.054 chip with a deviation of 0.063
+chip over 248 windows on the side peak, and -0.002 chip with a deviation of 0.046 chip over 432
+windows on the main peak, against 0.141 chip for the reset ``SPTH`` and 0.026 chip for the run
+threshold. Over a run of 32 windows the main peak therefore stays 3.3 deviations inside the
+threshold, while the side peak lies only 2.5 deviations outside it. A run on the side peak can only
+end, however, if the monitor makes no correction in 32 windows in a row.
 
 The C/N0 estimate compares the mean prompt magnitude A with the mean change D of the magnitude
 from one update to the next. For Gaussian noise of variance s^2 per component, the mean abs

@@ -120,12 +120,15 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 66 registered tests, 65 pass and `top-review-handoff-late` fails in its late half as a known issue: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on | `make test` |
+| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. On the release 1.0 RTL 65 of 66 passed and `top-review-handoff-late` failed in its late half as a known issue. After the side-peak lock and the same-word RAM assertion only these were rerun, and they pass: `test-trk`, `test-trk-min`, `test-model`, `test-ram`, `test-fifo_flops`, `test-fifo_ram`, the two simulator seeds of `test-corr`, `test-ctl` and `test-ctl-no-acq` (their Verilator runs had not finished), `test-top-track`, `test-top-cover-loss`, `test-top-review-side-narrow`, `test-top-review-side-weak` and `test-top-review-drift-4` | `make test` and the targets named |
 | formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
-| lock at 35 dB-Hz, models | 8 of 8 seeds lock at dump 32 (at dump 64 with the carrier phase 0.4 cycle off), no loss; noise alone 0 of 8; no false lock window on a side peak | `make model-lock` |
+| lock at 35 dB-Hz, models | use case 1 conditions (120 Msps, 0.1-chip spacing, reset loops): 8 of 8 seeds lock at dump 1,024, at the end of the first confirmation run, with no loss and no false lock window in 1,100 dumps | `make model-lock LOCK_CASES=signal35` |
+| lock at 45 dB-Hz and on noise, models | at 45 dB-Hz 8 of 8 seeds lock, 7 at dump 32 and one at dump 64; noise alone 0 of 8; from the nearest side peak 8 of 8 corrected by dump 96 at 45 and at 40 dB-Hz, then locked by dump 96 at 45 dB-Hz, while at 40 dB-Hz, where most window estimates read below 40 dB-Hz, none locked within its 100 dumps; no false lock window | `make model-lock LOCK_CASES=signal45,noise,side45,side40` |
+| side peak at 35 dB-Hz, models | 20 runs of 1,100 dumps started on the nearest side peak (20 Msps): no lock report and no window closed with lock off the main peak; 11 of 20 corrected within 300 dumps, 18 of 20 within the run; the two left on the side peak never report lock | `make model-lock LOCK_CASES=side35 LOCK_RATE=20e6` |
+| side peak at 35 dB-Hz, RTL | two channels on the nearest side peaks and one on the main peak, every dump, measurement and event bit-exact against the loop model over 40 dumps, no lock before the confirmation run ends although the main-peak channel shows phase and code lock | `make test-top-review-side-weak` |
 | joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was not completed | `make test-accept-jitter`, `make accept-jitter-full` |
 | side-peak recovery | 3 of 3 corrected (shortened). At release length 20 of 20 were corrected within 100 dumps on an earlier RTL revision, before the registered reset and the new lock detector, and that run was not repeated | `make test-accept-sidepeak` |
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; the release length (50 + 50 trials) was not completed | `make test-accept-acq`, `make accept-acq-full` |
@@ -188,8 +191,17 @@ or hang is known in the RTL.
   late handoff needs at 120 Msps. The design review case of 578 cycles (23 channels starting on one
   sample with retunes queued) has not been built as a port-level test. The late rule is checked at
   the unit level (`make test-ctl-handoff-late`).
-- Below 40 dB-Hz the side-peak monitor does not reliably see a side peak, so a channel holding on
-  one can be reported locked (seen in 1 of 4 development runs at 35 dB-Hz, outside `make model-lock`).
+- Below 40 dB-Hz a joint pilot channel takes lock only at the end of a side-peak confirmation run
+  of 32 windows, so at 35 dB-Hz it reports lock at dump 1,024 instead of 32. `PULL_IN` must be at
+  least 1,024 for a channel that may start below 40 dB-Hz, and a release-length joint tracking run
+  at 35 dB-Hz lasts about 1,324 dumps instead of about 330. At 35 dB-Hz the monitor corrects only
+  11 of 20 side-peak starts within 300 dumps (`make model-lock LOCK_CASES=side35 LOCK_RATE=20e6`),
+  and a channel left on the side peak stays unlocked. Complete confirmation runs are compared with
+  the reference model only in the loop unit testbench (`make test-trk`). The top-level test at
+  35 dB-Hz covers the first window, because a full run takes 1,024 dumps. The run mean on the side
+  peak lies only 2.5 deviations beyond the run threshold (`doc/loop.rst`), so a side peak that goes
+  32 windows without a correction could still be confirmed, about once in 160 such runs by a normal
+  approximation. None was in the 20 runs.
 - The handshake outputs are gated by the raw `rst_n` (one port-open signal from each unit's reset
   register), which leaves a timed path from the `rst_n` port to eleven output ports (design review,
   open). `rst_n` must be held low for three cycles.
@@ -198,17 +210,20 @@ or hang is known in the RTL.
   so the coverage step of this release was not completed before the stop. It sets the wall clock
   of CI, which previously passed in 28 minutes.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
-  machine, so each proof task has 3,000 s of wall clock.
+  machine, so each proof task has 3,000 s of wall clock. On the RTL with the side-peak lock it was
+  stopped at depth 405 with no violation found, and has not been run to its depth.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
-  cycle without a read. The register file's read of the word being written is taken as the old word
-  from the PDK's behaviour, which its timing library does not state. The formal proofs read the 1R1W
-  wrapper as a plain array, so only `test-ram` checks the tiling.
+  cycle without a read. No user may read the word written in the same cycle, which the register
+  file's timing library does not define, and an assertion bound to every wrapper checks it in every
+  simulation. The formal proofs read the 1R1W wrapper as a plain array, so only `test-ram` checks
+  the tiling.
 - The control evaluator still serves one channel per turn, so its evaluation bound grows with the
   number of channels waiting (17 + 14 (N - 1) cycles, 339 with all 24).
-- The acquisition model takes the capture start time from the design through a bound hook, and the
-  carrier phase of the handoff start is not compared. After a time load in mid-search the
-  scoreboard compares the acquisition record on its search fields only, because the specification
-  leaves its time and handoff phase without meaning.
+- The acquisition model takes the capture start time from the design through a bound hook. The
+  capture times are the engine's scheduling choice, which the specification bounds but does not
+  fix, and no port shows them. After a time load in mid-search the scoreboard compares the
+  acquisition record on its search fields only, because the specification leaves its time and
+  handoff phase without meaning.
 - The step from the loop CORDIC's magnitude outputs to the discriminator's inputs in the `trk-001`
   argument is checked in simulation by assertions, not proved.
 - A time load before an acquire's request reaches the engine is taken to reach the sample stream
