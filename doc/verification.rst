@@ -475,6 +475,9 @@ listed under Known issues in the README with how far they got.
    * - ``test-accept-range-no_data``
      - the same edges, rates and longest dump, bit-exact. 1,381 s.
      - pass
+   * - ``test-accept-range-no_vevl``
+     - the same edges, rates and longest dump, bit-exact. 1,627 s.
+     - pass
    * - ``test-accept-range-one_engine``
      - the same edges, rates and longest dump, bit-exact. 11,295,971 cycles in 515 s.
      - pass
