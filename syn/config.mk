@@ -20,6 +20,11 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN AND PLACEMENT
+# Global routing of the loop unit at 40 % failed beside its loop queue register files, where 1,406
+# nets crossed into a corner that has 1,470 tracks, so it is placed at 30 %.
+ifeq ($(PNR_NAME),trk)
+export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
