@@ -63,9 +63,9 @@ bits.
      - ``fakeregfile_64x64``
      - 8 x 2
    * - code store of the replay (``lao_acq_replay``)
-     - 256 x 64, single port
-     - ``fakeram_256x64``
-     - 1 x 1
+     - 256 x 64, 1R1W
+     - ``fakeregfile_64x64``
+     - 4 x 1
    * - request table (``lao_acq``)
      - 32 entries, 1R1W
      - ``fakeregfile_32x46``
@@ -115,13 +115,27 @@ Layout
 
 The register files have every signal pin on one vertical edge, on M4 at every second track, with
 their own M4 supply rectangles in the same rows. In ``fakeregfile_32x46`` and ``fakeregfile_64x64``
-the rectangles end 72 nm from the pins, and both route cleanly (the loop unit with 59 of the first,
-the command queue block with 12 of the second). In ``fakeregfile_128x64`` they end 24 nm from the
-pins, so every wire that lands on a pin breaks the M4 spacing and end-of-line rules against the
-supply. The command queue block built from six of them left 572 router violations, 533 of them on
-M4 at the pin edges, and 1,286 with a 10 um placement halo, so the cause is the macro and not its
+the rectangles end 72 nm from the pins. In ``fakeregfile_128x64`` they end 24 nm from the pins, so
+every wire that lands on a pin breaks the M4 spacing and end-of-line rules against the supply. A
+command queue block built from six of these left 572 router violations, 533 of them on M4 at the
+pin edges, and 1,286 with a 10 um placement halo, so the cause is the macro and not its
 surroundings. The wrappers therefore never choose ``fakeregfile_128x64``, and it is not in the
 macro lists.
 
-The single-port ``fakeram7_*`` and ``fakeram_*`` macros route in the acquisition, replica and
-correlator layouts.
+These macros route with no violation in the layouts of this release:
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro
+     - layouts
+   * - ``fakeregfile_64x64``
+     - ``make pnr-cmdq`` (12), ``make pnr-ctl`` (16), ``make pnr-acq`` (4)
+   * - ``fakeregfile_32x46``
+     - ``make pnr-ctl`` (8), ``make pnr-acq`` (4)
+   * - ``fakeram7_256x256``
+     - ``make pnr-acq`` (26)
+
+Global routing of the loop unit at 40 % utilization failed beside its 18 queue register files,
+from the number of nets that cross into that corner rather than from pin access, and the unit is
+now placed at 30 %.
