@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""8-seed figures of the interference front end's acceptance runs against the targets.
-
-Usage: accept_combine.py SEEDS RUN_LOG...
-"""
-
 import re
 import sys
 

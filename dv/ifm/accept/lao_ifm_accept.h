@@ -1,5 +1,3 @@
-// Acceptance cases of the interference mitigation front end: generated samples through the design
-// and the floating-point model, C/N0 loss of each against the clean ADC output of the same seed.
 #pragma once
 
 #include <cstdint>

@@ -1,4 +1,3 @@
-// C/N0 of a sample stream by correlation with the known code at the known delay and Doppler.
 #pragma once
 
 #include <complex>

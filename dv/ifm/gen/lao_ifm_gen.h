@@ -1,5 +1,3 @@
-// Test signal of the interference mitigation front end: a BPSK code in thermal noise, CW tones and
-// DME-like pulse pairs, and an 8-bit ADC with an AGC on total power.
 #pragma once
 
 #include <complex>

@@ -1,5 +1,3 @@
-// Floating-point model of the interference mitigation front end: the algorithm of the note
-// Interference mitigation arithmetic without its word lengths, rounding or saturation.
 #pragma once
 
 #include <complex>
