@@ -221,12 +221,14 @@ or hang is known in the RTL.
 - The equivalence proofs of the routed netlists still decide only with the synthesis stages as
   hints, which the checker uses to guide its search and does not trust.
 - Of the checks of this change only these ran on the final RTL: `make lint`, `make elab`, the unit
-  tests of every unit (intake, nco, rep, corr, trk, acq, ctl, fifo and ram, 24 tests),
-  `test-top-reset` on seeds 1 to 3, `test-top-codes`, the NCO proofs `formal-nco_rsp` and
-  `formal-nco_seq`, and `make gate-sim`. The other top-level, design review and acceptance tests,
-  coverage, mutants and the other proofs did not finish on a machine shared by eight jobs, and
-  their figures in the table are of the revision before. `test-accept-range-one_engine` was
-  stopped by its 1,800 s time limit there and has no result. A run of `test-top-reset` against the
+  tests of every unit (intake, nco, rep, corr, trk, acq, ctl, fifo and ram, 24 tests, of which
+  `test-ctl` passed its two simulator seeds while its coverage build was still compiling),
+  `test-top-reset` on seeds 1 to 3, `test-top-codes`, `test-top-commands`, `test-top-track`, the
+  NCO proofs `formal-nco_rsp` and `formal-nco_seq`, and `make gate-sim`. The other design review
+  and acceptance tests, coverage, mutants and the other proofs did not finish on a machine shared
+  by eight jobs, and their figures in the table are of the revision before.
+  `test-top-dumps` and `test-accept-range-one_engine` were stopped by their 1,800 s time limit
+  there and have no result. A run of `test-top-reset` against the
   former reset stage (the gate on the raw `rst_n`, applied to a copy of the RTL) fails on every
   transfer placed at E0, as it must.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
