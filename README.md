@@ -120,7 +120,7 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. On the release 1.0 RTL 65 of 66 passed and `top-review-handoff-late` failed in its late half as a known issue. After the side-peak lock and the same-word RAM assertion only these were rerun, and they pass: `test-trk`, `test-trk-min`, `test-model`, `test-ram`, `test-fifo_flops`, `test-fifo_ram`, `test-acq`, `test-corr`, `test-nco`, `test-rep`, `test-intake`, `test-ctl-no-acq`, the two simulator seeds of `test-ctl` (its Verilator run had not finished), `test-top-track`, `test-top-cover-loss`, `test-top-review-side-narrow`, `test-top-review-side-weak` and `test-top-review-drift-4` | `make test` and the targets named |
+| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. On the release 1.0 RTL 65 of 66 passed and `top-review-handoff-late` failed in its late half as a known issue. After the side-peak lock and the same-word RAM assertion only these were rerun, and they pass: `test-trk`, `test-trk-min`, `test-model`, `test-ram`, `test-fifo_flops`, `test-fifo_ram`, `test-acq`, `test-corr`, `test-nco`, `test-rep`, `test-intake`, `test-ctl-no-acq`, the two simulator seeds of `test-ctl` (its Verilator run had not finished), `test-top-track`, `test-top-cover-loss`, `test-top-review-side-narrow`, `test-top-review-side-weak`, `test-top-review-drift-4`, `test-accept-sidepeak` and `test-accept-jitter` | `make test` and the targets named |
 | formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
