@@ -125,7 +125,7 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. On the release 1.0 RTL 65 of 66 passed and `top-review-handoff-late` failed in its late half as a known issue. After the side-peak lock and the same-word RAM assertion only these were rerun, and they pass: `test-trk`, `test-trk-min`, `test-model`, `test-ram`, `test-fifo_flops`, `test-fifo_ram`, `test-acq`, `test-corr`, `test-nco`, `test-rep`, `test-intake`, `test-ctl-no-acq`, the two simulator seeds of `test-ctl` (its Verilator run had not finished), `test-top-track`, `test-top-cover-loss`, `test-top-review-side-narrow`, `test-top-review-side-weak` and `test-top-review-drift-4` | `make test` and the targets named |
+| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. On the release 1.0 RTL 65 of 66 passed and `top-review-handoff-late` failed in its late half as a known issue. After the side-peak lock and the same-word RAM assertion only these were rerun, and they pass: `test-trk`, `test-trk-min`, `test-model`, `test-ram`, `test-fifo_flops`, `test-fifo_ram`, `test-acq`, `test-corr`, `test-nco`, `test-rep`, `test-intake`, `test-ctl-no-acq`, the two simulator seeds of `test-ctl` (its Verilator run had not finished), `test-top-track`, `test-top-cover-loss`, `test-top-review-side-narrow`, `test-top-review-side-weak`, `test-top-review-drift-4`, `test-accept-sidepeak` and `test-accept-jitter` | `make test` and the targets named |
 | formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
@@ -172,12 +172,15 @@ netlists of each block are proved equal to the RTL.
 | block | setup / hold, slow | setup / hold, fast | router DRC | unrouted nets | instances | synthesized netlist | routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
+| corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
 | acq | +392.0 ps / +53.3 ps | +832.3 ps / +7.2 ps | 0 | 0 | 669,724 | proved | proved |
 | ctl | +405.2 ps / +25.0 ps | +920.0 ps / +8.0 ps | 0 | 0 | 173,387 | proved | proved |
 | cmdq | +896.6 ps / +26.2 ps | +1217.7 ps / +9.1 ps | 0 | 0 | 18,844 | proved | proved |
+| reduced | +527.1 ps / +41.2 ps | +924.6 ps / -2.9 ps | 0 | 0 | 623,867 | proved | proved |
 
 Every figure of these two tables is of the final RTL of this release, from `make figures`.
-The nco, rep, corr and trk blocks and the reduced build have no layout on this RTL (see the known issues).
+The NCO, replica and loop blocks have no layout on this RTL, and the reduced build misses hold
+at the fast corner by 2.9 ps (see the known issues).
 
 ## Known issues
 
@@ -205,10 +208,21 @@ or hang is known in the RTL.
   channel contexts and the evaluator paths into the interrupt status remain as they were. A run of
   the reduced build one revision earlier missed by 23.7 ps on the loop multiplier input, where this
   one meets by 75.4 ps, which shows the spread.
-- Layout closes with no router violation and positive setup and hold slack at both corners on every
-  block laid out on the final RTL (table above). The nco, rep, corr and trk blocks and the
-  reduced build were not laid out again on this RTL for lack of time, so they have no layout
-  figure in this release.
+- Layout closes with no router violation and positive setup and hold slack at both corners on
+  intake, corr, acq, ctl and cmdq (table above). The other blocks are missed:
+  - The reduced build routes with no violation and meets setup at both corners and hold at the slow
+    one, but misses hold at the fast corner by 2.9 ps on one endpoint, a loop state bit of the
+    loop unit (`u_trk.u_core.st[1582]` from `u_trk.u_core.u_ops.mag[271]`). Hold repair aims
+    10 ps past zero, and this path lost 12.9 ps between the repair estimate and the extracted
+    parasitics, as paths of the loop unit did when it was laid out alone (for which the repair
+    aims 25 ps past zero). Only one attempt was run on this RTL, so the larger margin was not
+    tried for the reduced build.
+  - The loop unit's first layout on this RTL failed at global routing, where 1,406 nets crossed
+    into the corner beside its 18 queue register files, which has 1,470 tracks. The second
+    attempt, at 30 % utilization, was started after the reduced build and had not
+    finished when these figures were taken.
+  - The NCO block was started late and had not finished, and the replica block was not laid out
+    on this RTL for lack of time, so neither has a layout figure in this release.
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
   pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
   router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
@@ -216,12 +230,14 @@ or hang is known in the RTL.
 - The equivalence proofs of the routed netlists still decide only with the synthesis stages as
   hints, which the checker uses to guide its search and does not trust.
 - Of the checks of this change only these ran on the final RTL: `make lint`, `make elab`, the unit
-  tests of every unit (intake, nco, rep, corr, trk, acq, ctl, fifo and ram, 24 tests),
-  `test-top-reset` on seeds 1 to 3, `test-top-codes`, the NCO proofs `formal-nco_rsp` and
-  `formal-nco_seq`, and `make gate-sim`. The other top-level, design review and acceptance tests,
-  coverage, mutants and the other proofs did not finish on a machine shared by eight jobs, and
-  their figures in the table are of the revision before. `test-accept-range-one_engine` was
-  stopped by its 1,800 s time limit there and has no result. A run of `test-top-reset` against the
+  tests of every unit (intake, nco, rep, corr, trk, acq, ctl, fifo and ram, 24 tests, of which
+  `test-ctl` passed its two simulator seeds while its coverage build was still compiling),
+  `test-top-reset` on seeds 1 to 3, `test-top-codes`, `test-top-commands`, `test-top-track`, the
+  NCO proofs `formal-nco_rsp` and `formal-nco_seq`, and `make gate-sim`. The other design review
+  and acceptance tests, coverage, mutants and the other proofs did not finish on a machine shared
+  by eight jobs, and their figures in the table are of the revision before.
+  `test-top-dumps` and `test-accept-range-one_engine` were stopped by their 1,800 s time limit
+  there and have no result. A run of `test-top-reset` against the
   former reset stage (the gate on the raw `rst_n`, applied to a copy of the RTL) fails on every
   transfer placed at E0, as it must.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
