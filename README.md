@@ -170,8 +170,8 @@ netlists of each block are proved equal to the RTL.
 | reduced | +527.1 ps / +41.2 ps | +924.6 ps / -2.9 ps | 0 | 0 | 623,867 | proved | proved |
 
 Every figure of these two tables is of the final RTL of this release, from `make figures`.
-The NCO, replica and loop blocks have no layout on this RTL, and the reduced build misses hold
-at the fast corner by 2.9 ps (see the known issues).
+The replica and loop blocks have no layout on this RTL, the NCO block's routed netlist has no
+proof yet, and the reduced build misses hold at the fast corner by 2.9 ps (see the known issues).
 
 ## Known issues
 
@@ -200,7 +200,10 @@ or hang is known in the RTL.
   the reduced build one revision earlier missed by 23.7 ps on the loop multiplier input, where this
   one meets by 75.4 ps, which shows the spread.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, corr, acq, ctl and cmdq (table above). The other blocks are missed:
+  intake, corr, acq, ctl and cmdq (table above), and on nco at one engine (`make pnr-nco`: setup
+  +712.9 / hold +2.8 ps slow, +1184.0 / +9.1 ps fast, no router violation, its synthesized netlist
+  proved equal), whose routed netlist proof was still running when these figures were taken, so
+  it is not in the table. The other blocks are missed:
   - The reduced build routes with no violation and meets setup at both corners and hold at the slow
     one, but misses hold at the fast corner by 2.9 ps on one endpoint, a loop state bit of the
     loop unit (`u_trk.u_core.st[1582]` from `u_trk.u_core.u_ops.mag[271]`). Hold repair aims
@@ -212,8 +215,8 @@ or hang is known in the RTL.
     into the corner beside its 18 queue register files, which has 1,470 tracks. The second
     attempt, at 30 % utilization, was started after the reduced build and had not
     finished when these figures were taken.
-  - The NCO block was started late and had not finished, and the replica block was not laid out
-    on this RTL for lack of time, so neither has a layout figure in this release.
+  - The replica block was not laid out on this RTL for lack of time, so it has no layout figure
+    in this release.
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
   pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
   router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
