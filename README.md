@@ -163,15 +163,17 @@ netlists of each block are proved equal to the RTL.
 | block | setup / hold, slow | setup / hold, fast | router DRC | unrouted nets | instances | synthesized netlist | routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
+| nco | +712.9 ps / +2.8 ps | +1184.0 ps / +9.1 ps | 0 | 0 | 73,064 | proved | proved |
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
+| trk | +421.1 ps / +55.5 ps | +1055.0 ps / +16.3 ps | 0 | 0 | 246,629 | proved | proved |
 | acq | +392.0 ps / +53.3 ps | +832.3 ps / +7.2 ps | 0 | 0 | 669,724 | proved | proved |
 | ctl | +405.2 ps / +25.0 ps | +920.0 ps / +8.0 ps | 0 | 0 | 173,387 | proved | proved |
 | cmdq | +896.6 ps / +26.2 ps | +1217.7 ps / +9.1 ps | 0 | 0 | 18,844 | proved | proved |
 | reduced | +527.1 ps / +41.2 ps | +924.6 ps / -2.9 ps | 0 | 0 | 623,867 | proved | proved |
 
 Every figure of these two tables is of the final RTL of this release, from `make figures`.
-The replica and loop blocks have no layout on this RTL, the NCO block's routed netlist has no
-proof yet, and the reduced build misses hold at the fast corner by 2.9 ps (see the known issues).
+The replica block has no layout on this RTL, and the reduced build misses hold at the fast
+corner by 2.9 ps (see the known issues).
 
 ## Known issues
 
@@ -200,10 +202,7 @@ or hang is known in the RTL.
   the reduced build one revision earlier missed by 23.7 ps on the loop multiplier input, where this
   one meets by 75.4 ps, which shows the spread.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, corr, acq, ctl and cmdq (table above), and on nco at one engine (`make pnr-nco`: setup
-  +712.9 / hold +2.8 ps slow, +1184.0 / +9.1 ps fast, no router violation, its synthesized netlist
-  proved equal), whose routed netlist proof was still running when these figures were taken, so
-  it is not in the table. The other blocks are missed:
+  intake, nco, corr, trk, acq, ctl and cmdq (table above). The other blocks:
   - The reduced build routes with no violation and meets setup at both corners and hold at the slow
     one, but misses hold at the fast corner by 2.9 ps on one endpoint, a loop state bit of the
     loop unit (`u_trk.u_core.st[1582]` from `u_trk.u_core.u_ops.mag[271]`). Hold repair aims
@@ -213,8 +212,7 @@ or hang is known in the RTL.
     tried for the reduced build.
   - The loop unit's first layout on this RTL failed at global routing, where 1,406 nets crossed
     into the corner beside its 18 queue register files, which has 1,470 tracks. The second
-    attempt, at 30 % utilization, was started after the reduced build and had not
-    finished when these figures were taken.
+    attempt, at 30 % utilization, closed and is the figure in the table.
   - The replica block was not laid out on this RTL for lack of time, so it has no layout figure
     in this release.
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
