@@ -130,12 +130,13 @@ These macros route with no violation in the layouts of this release:
    * - macro
      - layouts
    * - ``fakeregfile_64x64``
-     - ``make pnr-cmdq`` (12), ``make pnr-ctl`` (16), ``make pnr-acq`` (4)
+     - ``make pnr-cmdq`` (12), ``make pnr-ctl`` (16), ``make pnr-acq`` (4), ``make pnr-reduced``
+       (16)
    * - ``fakeregfile_32x46``
-     - ``make pnr-ctl`` (8), ``make pnr-acq`` (4)
+     - ``make pnr-trk`` (59), ``make pnr-ctl`` (8), ``make pnr-acq`` (4), ``make pnr-reduced`` (67)
    * - ``fakeram7_256x256``
-     - ``make pnr-acq`` (26)
+     - ``make pnr-acq`` (26), ``make pnr-reduced`` (3)
 
 Global routing of the loop unit at 40 % utilization failed beside its 18 queue register files,
-from the number of nets that cross into that corner rather than from pin access, and the unit is
-now placed at 30 %.
+from the number of nets that cross into that corner rather than from pin access. At 30 % it
+routes.
