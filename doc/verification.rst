@@ -465,6 +465,10 @@ listed under Known issues in the README with how far they got.
        symbol records bit-exact, 80 of 80 cross cells hit, the racing search detected and its
        release posted in PULL_IN. 4,485,894 cycles in 1,441 s.
      - pass
+   * - ``test-accept-sidepeak``
+     - on the RTL with the side-peak lock: 20 of 20 runs corrected, reported at dump 32, 64 or 96
+       and settled within 0.029 chip. 32,695,239 cycles in 1,903 s.
+     - pass
    * - ``test-accept-range-default``
      - every edge at 120 and 20 Msps with 13 to 56 dumps each, and one dump of 524,287 samples,
        bit-exact. 6,468,661 cycles in 992 s.

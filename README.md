@@ -132,9 +132,9 @@ otherwise.
 | release harness speed | 273,000 cycles per CPU second on the one-engine build without acquisition (5,776,366 cycles in 21.1 s of CPU, 92 s of wall clock on the shared machine), against about 9,700 for the checker harness of `make test` | `make accept-speed` |
 | aided acquisition search length, model | 5 steps of 4 ms are the fewest that reach 95 % detection with at most 1 % false detections at 42 dB-Hz in the release window: 59 of 60 detected and 0 of 60 false, against 52 of 60 with 4 steps (`doc/acquisition.rst`) | `make model-acq-curve ACQ_CURVE_TRIALS=60` |
 | lock at 35 dB-Hz, models | 8 of 8 seeds lock at dump 32 (at dump 64 with the carrier phase 0.4 cycle off), no loss; noise alone 0 of 8; no false lock window on a side peak | `make model-lock` |
-| joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was not completed | `make test-accept-jitter`, `make accept-jitter-full` |
-| side-peak recovery | 3 of 3 corrected (shortened). At release length 20 of 20 were corrected within 100 dumps on an earlier RTL revision, before the registered reset and the new lock detector, and that run was not repeated | `make test-accept-sidepeak` |
-| aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; the release length (50 + 50 trials) was not completed | `make test-accept-acq`, `make accept-acq-full` |
+| joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was started and had not ended (Known issues) | `make test-accept-jitter`, `make accept-jitter-full` |
+| side-peak recovery | 3 of 3 corrected (shortened). At release length, on the RTL with the side-peak lock, 20 of 20 corrected within 100 dumps (reported at dump 32, 64 or 96) and settled within 0.029 chip, 32,695,239 cycles | `make test-accept-sidepeak`, `make test-accept-sidepeak ACCEPT_LENGTH=full` |
+| aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; at release length (5 steps of 4 ms) 1 of 50 batches ended, detected with the signal and not without it, bit-exact (Known issues) | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
 | synthesis, full default design, ASAP7 slow corner | 911,649 cells, 218,826 registers, 134 RAM macros; worst slack +10.5 ps with ideal clocks and unbuffered wires, on the loop processor divider, +6 ps by the synthesis tool's own layout estimate | `make synth` |
 | synthesis per unit, ideal clocks | on revisions of this release a few commits before the final RTL: nco +140.6 ps (155,484 cells), ctl -53.4 ps (164,902 cells, 20 macros, on the channel contexts), trk +194.0 ps (56,831 cells, 59 macros), acq +1.4 ps (113,563 cells, 32 macros); earlier releases: intake +321.1 ps (3,332), rep +9.6 ps (181,997), corr +61.6 ps (230,877), each at full size | `make synth-<unit> BLOCK_PARAMS_<unit>=` |
@@ -160,11 +160,27 @@ also listed in `dv/known_issues.txt`, which keeps them from failing the run whil
 Release 1.0 is declared with these misses, each with its best figure and reason. No data corruption
 or hang is known in the RTL.
 
-- Release-length acceptance runs were not completed: joint tracking (`make accept-jitter-full`,
-  about 10 hours on a free 8-core machine) and aided acquisition (`make accept-acq-full`, about 28
-  hours with three jobs) do not fit in the time a run may take here. Both were started in an
-  earlier revision and stopped before any process ended. Only the shortened runs of this release
-  are figures, and the side-peak release figure in the table is from an earlier RTL revision.
+- `make accept-full` has not been run as a whole, so the wall clock of `make accept-full
+  ACCEPT_JOBS=8` (at most 3 hours on a free 8-core machine) is not measured. Its parts ran one by
+  one on the release harnesses, on a machine shared at a load of 40 to 55, where each process got
+  10 to 25 % of a core. Full load, the parameter range of all five builds and side-peak recovery
+  passed (table above).
+  From the CPU rates of `make accept-speed` and `tools/README.rst` we expect about 90 minutes on a
+  free 8-core machine, mostly joint tracking at 35 dB-Hz (up to 1,400 dumps, about 500 M cycles a
+  seed) and the 100 acquisition trials (about 26.5 M cycles each). This is an estimate, not a
+  figure.
+- Joint tracking at release length (`make accept-jitter-full`) was started at 03:00 UTC on the RTL
+  with the side-peak lock, one process at a time. Its first process (45 dB-Hz, seed 1) had run 39
+  minutes with 4.4 minutes of CPU, of the about 7.5 it needs, when this was written, and none of the
+  16 processes had ended, so this release has no jitter figure at release length.
+- Aided acquisition at release length (`make accept-acq-full`, 5 steps of 4 ms) ran one trial at a
+  time on the shared machine and had not finished. The first of its 50 batches ended with both
+  records bit-exact against the acquisition model: the trial with the signal was detected with the
+  handoff 0.084 chip from the truth, and the trial without it was not detected. The 45 of 50 and 2
+  of 50 figures are not measured.
+- The model run of 1,000 trials of each kind at 5 steps (`make model-acq-curve ACQ_CURVE_STEPS=5
+  MODEL_JOBS=3`) had not finished either. After about 800 of its 1,000 pairs it counted 777
+  detections (97.1 %) and 1 false detection (0.1 %).
 - Synthesis of the full default design meets the clock by only 10.5 ps with ideal clocks, on the
   loop processor's divider. Runs of nearly the same RTL have moved by 50 to 100 ps, and the worst
   endpoints move between units from run to run, so the margin is not robust. The unit runs of
@@ -199,10 +215,14 @@ or hang is known in the RTL.
 - The handshake outputs are gated by the raw `rst_n` (one port-open signal from each unit's reset
   register), which leaves a timed path from the `rst_n` port to eleven output ports (design review,
   open). `rst_n` must be held low for three cycles.
-- The coverage build of the control unit testbench now compiles one generated C++ file of about
-  12 MB, which took over 40 minutes on the loaded machine of the final run and was stopped there,
-  so the coverage step of this release was not completed before the stop. It sets the wall clock
-  of CI, which previously passed in 28 minutes.
+- The coverage build of the control unit testbench compiled one generated C++ file of about 12 MB,
+  in which Verilator had inlined every test of the testbench into the function of its initial block
+  (183,000 lines). Each test is now called in a fork of its own, so the largest generated file is
+  about 4 MB and no function exceeds 33,000 lines. The two builds were started together on the
+  shared machine (load 40 to 55, `BUILD_JOBS=2`, niced): the new one finished in 44.8 minutes and
+  passed its run, and the old one was still compiling the 12 MB file after 106 minutes. `.ci/run`
+  was not run again, so the CI wall clock of this release (36.7 minutes before the change, against
+  the requirements' half hour) is not measured.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
   machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
