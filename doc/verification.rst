@@ -447,8 +447,9 @@ macros and the new lock detector. Since then the shortened tests have been rerun
        -0.079 chip from the true phase. Without the signal: not detected (peak 477, second 458).
      - pass
 
-The second table is the release length, run on the release harnesses of this release's RTL with
-``make <target> ACCEPT_LENGTH=full``, the parts that ``make accept-full`` runs. The machine was
+The second table is the release length, run on the release harnesses with ``make <target>
+ACCEPT_LENGTH=full``, the parts that ``make accept-full`` runs. Side-peak recovery ran on the RTL
+with the side-peak lock, and the others on the RTL just before that change. The machine was
 shared with other jobs at a load of 40 to 55 on 8 cores while they ran, so the wall clock of each
 run is several times what a free core gives. Runs that had not ended at the time of writing are
 listed under Known issues in the README with how far they got.

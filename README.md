@@ -127,8 +127,8 @@ otherwise.
 | coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
-| full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles | `make test-accept-load ACCEPT_LENGTH=full` |
-| parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
+| full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles, on the RTL before the side-peak lock change | `make test-accept-load ACCEPT_LENGTH=full` |
+| parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds, on the RTL before the side-peak lock change | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
 | release harness speed | 273,000 cycles per CPU second on the one-engine build without acquisition (5,776,366 cycles in 21.1 s of CPU, 92 s of wall clock on the shared machine), against about 9,700 for the checker harness of `make test` | `make accept-speed` |
 | aided acquisition search length, model | 5 steps of 4 ms are the fewest that reach 95 % detection with at most 1 % false detections at 42 dB-Hz in the release window: 59 of 60 detected and 0 of 60 false, against 52 of 60 with 4 steps (`doc/acquisition.rst`) | `make model-acq-curve ACQ_CURVE_TRIALS=60` |
 | lock at 35 dB-Hz, models | 8 of 8 seeds lock at dump 32 (at dump 64 with the carrier phase 0.4 cycle off), no loss; noise alone 0 of 8; no false lock window on a side peak | `make model-lock` |
