@@ -460,7 +460,7 @@ search is for a code that is not in it, and any detection is false.
 The table comes from ``make model-acq-curve ACQ_CURVE_TRIALS=60 MODEL_JOBS=3``. Four steps miss the
 detection goal by far, and five are the setting of the release scenario. The run of 1,000 trials of
 each kind at five steps (``make model-acq-curve ACQ_CURVE_STEPS=5``) had not finished when this was
-written. After about 800 pairs it counted 777 detections (97.1 %) and 1 false detection (0.1 %).
+written. After about 900 pairs it counted 876 detections (97.3 %) and 1 false detection (0.1 %).
 
 Verification hooks
 ------------------

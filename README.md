@@ -179,8 +179,8 @@ or hang is known in the RTL.
   handoff 0.084 chip from the truth, and the trial without it was not detected. The 45 of 50 and 2
   of 50 figures are not measured.
 - The model run of 1,000 trials of each kind at 5 steps (`make model-acq-curve ACQ_CURVE_STEPS=5
-  MODEL_JOBS=3`) had not finished either. After about 800 of its 1,000 pairs it counted 777
-  detections (97.1 %) and 1 false detection (0.1 %).
+  MODEL_JOBS=3`) had not finished either. After about 900 of its 1,000 pairs it counted 876
+  detections (97.3 %) and 1 false detection (0.1 %).
 - Synthesis of the full default design meets the clock by only 10.5 ps with ideal clocks, on the
   loop processor's divider. Runs of nearly the same RTL have moved by 50 to 100 ps, and the worst
   endpoints move between units from run to run, so the margin is not robust. The unit runs of
