@@ -447,8 +447,9 @@ macros and the new lock detector. Since then the shortened tests have been rerun
        -0.079 chip from the true phase. Without the signal: not detected (peak 477, second 458).
      - pass
 
-The second table is the release length, run on the release harnesses of this release's RTL with
-``make <target> ACCEPT_LENGTH=full``, the parts that ``make accept-full`` runs. The machine was
+The second table is the release length, run on the release harnesses with ``make <target>
+ACCEPT_LENGTH=full``, the parts that ``make accept-full`` runs. Side-peak recovery ran on the RTL
+with the side-peak lock, and the others on the RTL just before that change. The machine was
 shared with other jobs at a load of 40 to 55 on 8 cores while they ran, so the wall clock of each
 run is several times what a free core gives. Runs that had not ended at the time of writing are
 listed under Known issues in the README with how far they got.
@@ -464,6 +465,10 @@ listed under Known issues in the README with how far they got.
      - five passes with fresh plans, each with 1336 to 1374 dumps, 48 measurement records and 20
        symbol records bit-exact, 80 of 80 cross cells hit, the racing search detected and its
        release posted in PULL_IN. 4,485,894 cycles in 1,441 s.
+     - pass
+   * - ``test-accept-sidepeak``
+     - on the RTL with the side-peak lock: 20 of 20 runs corrected, reported at dump 32, 64 or 96
+       and settled within 0.029 chip. 32,695,239 cycles in 1,903 s.
      - pass
    * - ``test-accept-range-default``
      - every edge at 120 and 20 Msps with 13 to 56 dumps each, and one dump of 524,287 samples,

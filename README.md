@@ -130,17 +130,17 @@ otherwise.
 | coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
-| full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles | `make test-accept-load ACCEPT_LENGTH=full` |
-| parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
+| full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles, on the RTL before the side-peak lock change | `make test-accept-load ACCEPT_LENGTH=full` |
+| parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds, on the RTL before the side-peak lock change | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
 | release harness speed | 273,000 cycles per CPU second on the one-engine build without acquisition (5,776,366 cycles in 21.1 s of CPU, 92 s of wall clock on the shared machine), against about 9,700 for the checker harness of `make test` | `make accept-speed` |
 | aided acquisition search length, model | 5 steps of 4 ms are the fewest that reach 95 % detection with at most 1 % false detections at 42 dB-Hz in the release window: 59 of 60 detected and 0 of 60 false, against 52 of 60 with 4 steps (`doc/acquisition.rst`) | `make model-acq-curve ACQ_CURVE_TRIALS=60` |
 | lock at 35 dB-Hz, models | use case 1 conditions (120 Msps, 0.1-chip spacing, reset loops): 8 of 8 seeds lock at dump 1,024, at the end of the first confirmation run, with no loss and no false lock window in 1,100 dumps | `make model-lock LOCK_CASES=signal35` |
 | lock at 45 dB-Hz and on noise, models | at 45 dB-Hz 8 of 8 seeds lock, 7 at dump 32 and one at dump 64; noise alone 0 of 8; from the nearest side peak 8 of 8 corrected by dump 96 at 45 and at 40 dB-Hz, then locked by dump 96 at 45 dB-Hz, while at 40 dB-Hz, where most window estimates read below 40 dB-Hz, none locked within its 100 dumps; no false lock window | `make model-lock LOCK_CASES=signal45,noise,side45,side40` |
 | side peak at 35 dB-Hz, models | 20 runs of 1,100 dumps started on the nearest side peak (20 Msps): no lock report and no window closed with lock off the main peak; 11 of 20 corrected within 300 dumps, 18 of 20 within the run; the two left on the side peak never report lock | `make model-lock LOCK_CASES=side35 LOCK_RATE=20e6` |
 | side peak at 35 dB-Hz, RTL | two channels on the nearest side peaks and one on the main peak, every dump, measurement and event bit-exact against the loop model over 40 dumps, no lock before the confirmation run ends although the main-peak channel shows phase and code lock | `make test-top-review-side-weak` |
-| joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was not completed | `make test-accept-jitter`, `make accept-jitter-full` |
-| side-peak recovery | 3 of 3 corrected (shortened). At release length 20 of 20 were corrected within 100 dumps on an earlier RTL revision, before the registered reset and the new lock detector, and that run was not repeated | `make test-accept-sidepeak` |
-| aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; the release length (50 + 50 trials) was not completed | `make test-accept-acq`, `make accept-acq-full` |
+| joint tracking jitter | shortened run bit-exact against the loop model at 45 and 35 dB-Hz; the release length (8 seeds, 300 dumps after lock) was started and had not ended (Known issues) | `make test-accept-jitter`, `make accept-jitter-full` |
+| side-peak recovery | 3 of 3 corrected (shortened). At release length, on the RTL with the side-peak lock, 20 of 20 corrected within 100 dumps (reported at dump 32, 64 or 96) and settled within 0.029 chip, 32,695,239 cycles | `make test-accept-sidepeak`, `make test-accept-sidepeak ACCEPT_LENGTH=full` |
+| aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; at release length (5 steps of 4 ms) 1 of 50 batches ended, detected with the signal and not without it, bit-exact (Known issues) | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
 | synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
 | gate level | the synthesized intake and reduced-build (177,501 cells) netlists leave reset from X with every control output known and pass their register test | `make gate-sim` |
@@ -172,15 +172,17 @@ netlists of each block are proved equal to the RTL.
 | block | setup / hold, slow | setup / hold, fast | router DRC | unrouted nets | instances | synthesized netlist | routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
+| nco | +712.9 ps / +2.8 ps | +1184.0 ps / +9.1 ps | 0 | 0 | 73,064 | proved | proved |
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
+| trk | +421.1 ps / +55.5 ps | +1055.0 ps / +16.3 ps | 0 | 0 | 246,629 | proved | proved |
 | acq | +392.0 ps / +53.3 ps | +832.3 ps / +7.2 ps | 0 | 0 | 669,724 | proved | proved |
 | ctl | +405.2 ps / +25.0 ps | +920.0 ps / +8.0 ps | 0 | 0 | 173,387 | proved | proved |
 | cmdq | +896.6 ps / +26.2 ps | +1217.7 ps / +9.1 ps | 0 | 0 | 18,844 | proved | proved |
 | reduced | +527.1 ps / +41.2 ps | +924.6 ps / -2.9 ps | 0 | 0 | 623,867 | proved | proved |
 
 Every figure of these two tables is of the final RTL of this release, from `make figures`.
-The NCO, replica and loop blocks have no layout on this RTL, and the reduced build misses hold
-at the fast corner by 2.9 ps (see the known issues).
+The replica block has no layout on this RTL, and the reduced build misses hold at the fast
+corner by 2.9 ps (see the known issues).
 
 ## Known issues
 
@@ -189,11 +191,27 @@ also listed in `dv/known_issues.txt`, which keeps them from failing the run whil
 Release 1.0 is declared with these misses, each with its best figure and reason. No data corruption
 or hang is known in the RTL.
 
-- Release-length acceptance runs were not completed: joint tracking (`make accept-jitter-full`,
-  about 10 hours on a free 8-core machine) and aided acquisition (`make accept-acq-full`, about 28
-  hours with three jobs) do not fit in the time a run may take here. Both were started in an
-  earlier revision and stopped before any process ended. Only the shortened runs of this release
-  are figures, and the side-peak release figure in the table is from an earlier RTL revision.
+- `make accept-full` has not been run as a whole, so the wall clock of `make accept-full
+  ACCEPT_JOBS=8` (at most 3 hours on a free 8-core machine) is not measured. Its parts ran one by
+  one on the release harnesses, on a machine shared at a load of 40 to 55, where each process got
+  10 to 25 % of a core. Full load, the parameter range of all five builds and side-peak recovery
+  passed (table above).
+  From the CPU rates of `make accept-speed` and `tools/README.rst` we expect about 90 minutes on a
+  free 8-core machine, mostly joint tracking at 35 dB-Hz (up to 1,400 dumps, about 500 M cycles a
+  seed) and the 100 acquisition trials (about 26.5 M cycles each). This is an estimate, not a
+  figure.
+- Joint tracking at release length (`make accept-jitter-full`) was started at 03:00 UTC on the RTL
+  with the side-peak lock, one process at a time. Its first process (45 dB-Hz, seed 1) had run 39
+  minutes with 4.4 minutes of CPU, of the about 7.5 it needs, when this was written, and none of the
+  16 processes had ended, so this release has no jitter figure at release length.
+- Aided acquisition at release length (`make accept-acq-full`, 5 steps of 4 ms) ran one trial at a
+  time on the shared machine and had not finished. The first of its 50 batches ended with both
+  records bit-exact against the acquisition model: the trial with the signal was detected with the
+  handoff 0.084 chip from the truth, and the trial without it was not detected. The 45 of 50 and 2
+  of 50 figures are not measured.
+- The model run of 1,000 trials of each kind at 5 steps (`make model-acq-curve ACQ_CURVE_STEPS=5
+  MODEL_JOBS=3`) had not finished either. After about 900 of its 1,000 pairs it counted 876
+  detections (97.3 %) and 1 false detection (0.1 %).
 - Synthesis misses the clock in two runs of the final RTL, and the 100 ps margin that the spread
   of runs calls for was not reached. Control at full size misses by 234.2 ps (`make synth-units`)
   and the default build by 150.7 ps (`make synth`) with ideal clocks, both from the evaluator's
@@ -209,7 +227,7 @@ or hang is known in the RTL.
   the reduced build one revision earlier missed by 23.7 ps on the loop multiplier input, where this
   one meets by 75.4 ps, which shows the spread.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, corr, acq, ctl and cmdq (table above). The other blocks are missed:
+  intake, nco, corr, trk, acq, ctl and cmdq (table above). The other blocks:
   - The reduced build routes with no violation and meets setup at both corners and hold at the slow
     one, but misses hold at the fast corner by 2.9 ps on one endpoint, a loop state bit of the
     loop unit (`u_trk.u_core.st[1582]` from `u_trk.u_core.u_ops.mag[271]`). Hold repair aims
@@ -219,10 +237,9 @@ or hang is known in the RTL.
     tried for the reduced build.
   - The loop unit's first layout on this RTL failed at global routing, where 1,406 nets crossed
     into the corner beside its 18 queue register files, which has 1,470 tracks. The second
-    attempt, at 30 % utilization, was started after the reduced build and had not
-    finished when these figures were taken.
-  - The NCO block was started late and had not finished, and the replica block was not laid out
-    on this RTL for lack of time, so neither has a layout figure in this release.
+    attempt, at 30 % utilization, closed and is the figure in the table.
+  - The replica block was not laid out on this RTL for lack of time, so it has no layout figure
+    in this release.
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
   pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
   router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
@@ -258,10 +275,14 @@ or hang is known in the RTL.
   peak lies only 2.5 deviations beyond the run threshold (`doc/loop.rst`), so a side peak that goes
   32 windows without a correction could still be confirmed, about once in 160 such runs by a normal
   approximation. None was in the 20 runs.
-- The coverage build of the control unit testbench now compiles one generated C++ file of about
-  12 MB, which took over 40 minutes on the loaded machine of the final run and was stopped there,
-  so the coverage step of this release was not completed before the stop. It sets the wall clock
-  of CI, which previously passed in 28 minutes.
+- The coverage build of the control unit testbench compiled one generated C++ file of about 12 MB,
+  in which Verilator had inlined every test of the testbench into the function of its initial block
+  (183,000 lines). Each test is now called in a fork of its own, so the largest generated file is
+  about 4 MB and no function exceeds 33,000 lines. The two builds were started together on the
+  shared machine (load 40 to 55, `BUILD_JOBS=2`, niced): the new one finished in 44.8 minutes and
+  passed its run, and the old one was still compiling the 12 MB file after 106 minutes. `.ci/run`
+  was not run again, so the CI wall clock of this release (36.7 minutes before the change, against
+  the requirements' half hour) is not measured.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
   machine, so each proof task has 3,000 s of wall clock. On the RTL with the side-peak lock it was
   stopped at depth 405 with no violation found, and has not been run to its depth.
