@@ -75,7 +75,7 @@ include $(ROOT)/dv/tests/review.mk
 include $(ROOT)/dv/formal/formal.mk
 include $(ROOT)/dv/coverage/coverage.mk
 
-.PHONY: help lint lint-units lint-top lint-ifm elab elab-units elab-top elab-ifm test mutants \
+.PHONY: help lint lint-units lint-top lint-ifm elab elab-units elab-top elab-ifm test mutants mutants-lao mutants-ifm \
         mutant-build check-units clean
 
 help:
@@ -221,9 +221,14 @@ $(foreach t,$(TESTS),$(if $(TEST_NEEDS_$(t)),$(eval run-test-$(t): | $(TEST_NEED
 MUTANT_UNIT ?= intake
 MUTANT_TOP  ?= $(if $(filter common,$(MUTANT_UNIT)),lao_fifo,$(if $(filter ifm,$(MUTANT_UNIT)),lao_ifm_top,lao_$(MUTANT_UNIT)))
 
-# The front end has a table of its own, drawn and run by the same scripts.
-mutants:
+# The front end has a table of its own, drawn and run by the same scripts, beside the tracking
+# block's.
+mutants: mutants-lao mutants-ifm
+
+mutants-lao:
 	python3 $(ROOT)/dv/mutants/run.py --all
+
+mutants-ifm:
 	python3 $(ROOT)/dv/mutants/run.py --all --table $(ROOT)/dv/ifm/mutants/mutants.tsv
 
 mutant-build:
