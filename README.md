@@ -1,5 +1,9 @@
 # Laon-GNSS E5 tracking block
 
+This repository holds two IPs: the E5 tracking block described first, and the interference
+mitigation front end `lao_ifm`, a companion block with its own top, tests, documents and figures
+(last section).
+
 Laon-GNSS is a 24-channel Galileo E5 wideband tracking receiver in synthesizable SystemVerilog. Each
 channel has 13 complex correlators and tracks the E5a and E5b pilots jointly through an eight-phase
 AltBOC subcarrier replica. Eight correlator engines each serve three channels in a fixed slot
@@ -65,10 +69,10 @@ acquisition engine hands code phase and Doppler to a channel. The reference flow
 
 | folder | content |
 | --- | --- |
-| `rtl/` | RTL, one folder per unit, `.f` file lists (`rtl/lao.f`, `rtl/builds/*.f` for each shipped build), macro pin lists in `rtl/macros/` |
-| `sw/lao_regs.h` | register map for software, also used by the testbench |
-| `dv/` | bound checkers, unit testbenches, the C++ top-level harness, generator and reference models, macro simulation models, formal harnesses, coverage and mutant scripts |
-| `doc/` | interface specification, arithmetic, loop, acquisition and memory notes, design review, test plan, verification |
+| `rtl/` | RTL, one folder per unit, `.f` file lists (`rtl/lao.f`, `rtl/builds/*.f` for each shipped build), macro pin lists in `rtl/macros/`; the front end in `rtl/ifm/` with its builds in `rtl/ifm/builds/` |
+| `sw/lao_regs.h`, `sw/lao_ifm_regs.h` | register maps for software, also used by the testbenches |
+| `dv/` | bound checkers, unit testbenches, the C++ top-level harness, generator and reference models, macro simulation models, formal harnesses, coverage and mutant scripts; the front end's in `dv/ifm/` |
+| `doc/` | interface specification, arithmetic, loop, acquisition and memory notes, design review, test plan, verification; the front end's in `doc/ifm/` |
 | `syn/` | constraints and layout settings |
 | `tools/` | the commands of the simulator, synthesis, router and equivalence checker (see `tools/README.rst`) |
 
@@ -305,3 +309,130 @@ or hang is known in the RTL.
   most about 20 cycles from the intake to the engine). This comes from reading the RTL and was not
   measured.
 
+
+# Interference mitigation front end
+
+`lao_ifm_top` is a companion IP in the same repository, usable alone between an 8-bit complex ADC
+and a receiver's sample port, such as the tracking block's. A cascade of adaptive notch stages
+removes continuous-wave and narrowband interference, and a pulse blanker with a look-ahead delay line
+then zeroes the samples around strong pulses such as DME and TACAN beacons. An output stage brings
+the stream back to 8 bits with a programmable gain. One sample leaves for every sample taken, at a
+fixed latency, and the measurement mark travels with its sample. The block shares only the reset
+wrapper and the AXI4-Lite interface definition with the tracking block. Its documents are in
+`doc/ifm/` (interface specification, arithmetic, theory and targets, design review, verification).
+
+```
+   in_valid, in_i/q, in_strobe
+              |
+      +-------v------+    +--------------+         +--------------+    +--------------+
+      |  lao_ifm_in  |--->| lao_ifm_notch|-- ... ->| lao_ifm_blank|--->|  lao_ifm_out |---> out_valid,
+      | overrun, mark|    |   stage 0    |         | floor, hits, |    | gain, round, |     out_i/q,
+      | tags, windows|    |  ... stage   |         | delay line,  |    | saturate,    |     out_strobe
+      | input power  |    | NUM_NOTCH - 1|         | duty limit   |    | power, clips |
+      +-------^------+    +-------^------+         +-------^------+    +-------+------+
+              |                   |   staged settings      |                   | snapshots
+              +-------------------+-----------+------------+-------------------+
+                                              |
+                                      +-------v-------+
+                           s_axil --->|  lao_ifm_regs |---> irq
+                                      +---------------+
+```
+
+## Features
+
+- Sample port of 8-bit I and Q with a valid strobe and no backpressure, at most one sample every
+  three cycles (120 Msps at 360 MHz); a closer sample is dropped and counted.
+- `NUM_NOTCH` (1 to 4) complex single-pole, single-zero notch stages with a zero adapted by a
+  normalized gradient, pole contraction 1 - 2^-r by shift and subtract, update frozen on pulses,
+  engagement with hysteresis, and a cascade rule that keeps the engaged stages a prefix. Software
+  can freeze, release, seed and reset each stage.
+- Pulse blanker on the notched stream: magnitude, noise floor with a time constant of 2^k samples,
+  fixed or floor-relative threshold, pre- and post-blanking windows under the settings of their
+  hit, a look-ahead of `LOOKAHEAD` (16 to 128) samples, and a duty limit.
+- Output gain in steps well under 1 dB, rounding and saturation to 8 bits.
+- Shadow settings applied by a tag on the next input sample, so that every sample is processed under
+  one configuration, and stage commands tagged the same way.
+- Statistics in windows of 2^n samples captured in snapshot registers with a sequence count: input
+  and output power, clips, hits, pulses, blanked samples, duty-limit events, notch saturations.
+- The measurement mark leaves on `out_strobe` with its own sample. The latency is `LOOKAHEAD`
+  samples plus 9 + 6 x `NUM_NOTCH` cycles.
+- Every output port is driven from a flop, and `rst_n` is registered twice in each unit.
+
+## Shipped builds
+
+| build | file list | parameters |
+| --- | --- | --- |
+| ifm_default | `rtl/ifm/builds/ifm_default.f` | `NUM_NOTCH=4`, `LOOKAHEAD=128` |
+| ifm_min | `rtl/ifm/builds/ifm_min.f` | `NUM_NOTCH=1`, `LOOKAHEAD=16` |
+
+`sw/lao_ifm_regs.h` holds the register map.
+
+## Running
+
+The block's checks run in the same make targets as the tracking block's (`make lint`, `make test`,
+`make elab`, `make formal`, `make coverage`, `make mutants`). Its tests are named `test-ifm-*`.
+
+| target | what it does |
+| --- | --- |
+| `make lint-ifm`, `make elab-ifm` | lint and synthesis lint of the units and both builds |
+| `make coverage-ifm` | line and branch coverage of the block from its top tests, and its cover points |
+| `make ifm-top-seeds` | every top test of both builds on seeds 1 to 8 |
+| `make soak-ifm-blank` | the blanker unit test on eight seeds of a million samples in both builds |
+| `make accept-ifm-full` | the acceptance cases at release length (8 seeds of 100 ms after convergence), `ACCEPT_JOBS` processes side by side |
+| `make synth-ifm`, `make synth-ifm_min` | synthesis of a build at the ASAP7 slow corner with the tracking block's clock |
+| `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` | layout of a build at both corners, and equivalence of its netlists with the RTL |
+| `make gate-sim-ifm`, `make gate-sim-ifm_min` | the synthesized netlist started from X in the simulator |
+
+## Measured results
+
+| check | figure | target |
+| --- | --- | --- |
+| lint | Verilator `-Wall` and slang clean on every unit and both builds | `make lint` |
+| synthesis lint | no latch, combinational loop, multiply driven net or net left undriven in both builds | `make elab` |
+| tests | @@IFMTESTS@@ | `make test` |
+| seeds | 176 of 176 top test runs pass on seeds 1 to 8 in both builds, on a revision before the last register file change; 44 of 44 on seeds 2 and 3 on the final RTL | `make ifm-top-seeds` |
+| blanker soak | 16 of 16 runs of a million samples pass | `make soak-ifm-blank` |
+| formal | the input stage proved unbounded: one sample handed on per sample taken, drops flagged, mark and tags on the right sample | `make formal-ifm_in` |
+| coverage | @@IFMCOV@@ | `make coverage-ifm` |
+| mutants | @@IFMMUT@@ | `make mutants` |
+| no interference, release length | 8 seeds: 0.00 dB loss, no stage engaged, nothing blanked (target at most 0.2 dB, no stage, at most 10^-4 blanked) | `make accept-ifm-full` |
+| one CW at J/N 30 dB, release length | 8 seeds: engaged after 14,071 to 16,653 samples (target 20,000), 0.93 dB mean loss, 0.33 to 2.96 dB by seed (target 1 dB); float model 0.88 dB | `make accept-ifm-full` |
+| two CWs at 25 dB, one drifting, release length | 4 of 8 seeds run: 0.66 dB mean (target 1.5 dB); float model 0.59 dB | `make accept-ifm-full` |
+| DME pulse pairs, release length | 4 of 8 seeds run: 0.34 dB mean (target 1 dB), 5.7 % blanked; float model 0.34 dB | `make accept-ifm-full` |
+| CW and DME, release length | 4 of 8 seeds run: 1.16 dB mean (target 1.5 dB), 5.4 % blanked; float model 1.14 dB; each run fails its interrupt check (Known issues) | `make accept-ifm-full` |
+| design against float model | within 0.14 dB in all 28 release-length runs (target 0.5 dB), every run bit-exact against the fixed-point model | `make accept-ifm-full` |
+| shortened acceptance cases | none 0.00 dB, CW 0.44 dB (engaged at 16,401 samples), two CWs 1.54 dB, DME 0.55 dB, CW and DME 0.84 dB, one seed each, each within 0.5 dB of the float model and bit-exact | `make test-ifm-accept-*` |
+| chained with the tracking block | one-engine build behind the front end with a CW at J/N 30 dB: the channel locks once and holds within 0.019 chip and 12 Hz over the last half of the run (shortened) | `make test-ifm-chain` |
+| synthesis, default build | 89,122 cells, 15,917 registers, no macro; worst slack -276.2 ps with ideal clocks, in the notch stage, +2 ps by the synthesis tool's layout estimate | `make synth-ifm` |
+| layout, default build | setup +333.0 ps and hold +36.7 ps (slow), hold +5.5 ps (fast), no router DRC or unrouted net; synthesized and routed netlists proved equal | `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` |
+| synthesis and layout, ifm_min | 27,425 cells, 4,866 registers, -201.9 ps with ideal clocks; layout setup +400.2 ps, hold +32.3 ps (slow) and +8.1 ps (fast), no DRC, on the netlist before the last notch timing change | `make synth-ifm_min`, `make pnr-ifm_min` |
+| gate level | both synthesized netlists leave reset from X with every control output known, the first `LOOKAHEAD` outputs zero and unmarked, one output per sample and every mark out | `make gate-sim-ifm`, `make gate-sim-ifm_min` |
+
+## Known issues
+
+- Synthesis of the default build misses the clock by 276.2 ps with ideal clocks and unbuffered
+  wires, all of it in stage 4 of the notch stage (the pick of the filter output into the stage's
+  output register). The layout of the same build meets setup by 333.0 ps at the slow corner, and
+  the synthesis tool's layout estimate gives +2 ps. Two restructurings of that stage did not improve
+  the ideal-clock figure, and the path was not pipelined further.
+- `make accept-ifm-full` fails. 28 of its 40 runs were made (all seeds of the clean and one-CW cases
+  and seeds 1 to 4 of the other three), and 12 were not run for lack of time. In every CW and DME
+  run the stages behind the first engage and disengage on the residual of the first notch, 3 to 6
+  disengagements in 105 ms, which fails the run's interrupt check. The floating-point model does the
+  same, so the cascade rule of the plan does not stop later stages from taking the residual of an
+  earlier notch. One CW engages three stages in every design run, and two CWs engage all four.
+- One CW seed 1.5 MHz from the carrier loses 2.96 dB, because the limit of the zero caps the notch
+  depth near 42 dB. The mean of the 8 seeds meets the target.
+- A notch stage's filter state cannot saturate from an 8-bit input (|x1| stays below 2^26 against
+  its 28-bit clamp), so the saturation counts, `SNAP_SAT`, `STICKY[1]` and `IRQ_STATUS[5]` are only
+  checked at zero at the ports, and the clamp logic is reached only by the notch unit test. The
+  blanker's rule that a part of -32768 has a magnitude of 32767 is likewise reached only by its unit
+  test.
+- The bound checkers slow simulation about 35 times, so the acceptance and chained builds run
+  without them. The top-level and unit tests run with them.
+- The check that a blanked sample leaves as zero sees a zero entering the output stage leave as
+  zero, and the blanker's own checker sees its decision; no single rule ties the decision to the
+  output port.
+- Verilator 5.052 counts no taken branch of an `if (...) return` inside a function, so a few
+  branches of the register file's decode and clamp functions and of the output clamp stay missed in
+  coverage although tests run them.
