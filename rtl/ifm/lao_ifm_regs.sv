@@ -171,9 +171,9 @@ module lao_ifm_regs
   );
 
   // WRITE CHANNEL
-  // Address and data are taken independently, and the readies are flops. The write is accepted in
-  // the cycle in which the later of the two is taken. The readies close in the cycle after the port
-  // reset is first sampled low, because port_open feeds their inputs.
+  // Address and data are taken independently. The write is accepted in the cycle in which the later
+  // of the two is taken. The handshake outputs are flops gated by port_open, which comes from the
+  // reset stages, so they close in the cycle after the port reset is first sampled low.
   logic              aw_open;
   logic              w_open;
   logic              aw_held;
@@ -204,9 +204,9 @@ module lao_ifm_regs
   logic [      31:0] write_bits;  // data masked by strobes
   logic [      31:0] write_bytes;
 
-  assign axil.awready = aw_open;
-  assign axil.wready  = w_open;
-  assign axil.bvalid  = bvalid_q;
+  assign axil.awready = aw_open && port_open;
+  assign axil.wready  = w_open && port_open;
+  assign axil.bvalid  = bvalid_q && port_open;
 
   assign aw_fire      = axil.awvalid && axil.awready;
   assign w_fire       = axil.wvalid && axil.wready;
@@ -474,8 +474,8 @@ module lao_ifm_regs
   logic [      31:0] read_value;
   logic [      31:0] read_data;
 
-  assign axil.arready = ar_open;
-  assign axil.rvalid  = rvalid_q;
+  assign axil.arready = ar_open && port_open;
+  assign axil.rvalid  = rvalid_q && port_open;
 
   assign ar_fire        = axil.arvalid && axil.arready;
   assign r_fire         = axil.rvalid && axil.rready;
