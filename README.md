@@ -129,10 +129,10 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. On the release 1.0 RTL 65 of 66 passed and `top-review-handoff-late` failed in its late half as a known issue. After the side-peak lock and the same-word RAM assertion only these were rerun, and they pass: `test-trk`, `test-trk-min`, `test-model`, `test-ram`, `test-fifo_flops`, `test-fifo_ram`, `test-acq`, `test-corr`, `test-nco`, `test-rep`, `test-intake`, `test-ctl-no-acq`, the two simulator seeds of `test-ctl` (its Verilator run had not finished), `test-top-track`, `test-top-cover-loss`, `test-top-review-side-narrow`, `test-top-review-side-weak`, `test-top-review-drift-4`, `test-accept-sidepeak` and `test-accept-jitter` | `make test` and the targets named |
-| formal | 11 proofs: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
-| coverage | on the previous release's RTL (the final run's coverage step had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
-| mutants | 32 rows (deliberate test bugs on copies): 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
+| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last `make test` on the final RTL 66 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
+| formal | 11 proofs, all passing on the final RTL: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
+| coverage | on the RTL of release 1.0 (the coverage step of the last run had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
+| mutants | 32 rows (deliberate test bugs on copies), on the RTL of release 1.0 and not run again on this one, whose rows all still match their lines: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
 | full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles, on the RTL before the side-peak lock change | `make test-accept-load ACCEPT_LENGTH=full` |
 | parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds, on the RTL before the side-peak lock change | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
@@ -250,17 +250,13 @@ or hang is known in the RTL.
   settings tried could not clear it. The single-port macros were not needed.
 - The equivalence proofs of the routed netlists still decide only with the synthesis stages as
   hints, which the checker uses to guide its search and does not trust.
-- Of the checks of this change only these ran on the final RTL: `make lint`, `make elab`, the unit
-  tests of every unit (intake, nco, rep, corr, trk, acq, ctl, fifo and ram, 24 tests, of which
-  `test-ctl` passed its two simulator seeds while its coverage build was still compiling),
-  `test-top-reset` on seeds 1 to 3, `test-top-codes`, `test-top-commands`, `test-top-track`, the
-  NCO proofs `formal-nco_rsp` and `formal-nco_seq`, and `make gate-sim`. The other design review
-  and acceptance tests, coverage, mutants and the other proofs did not finish on a machine shared
-  by eight jobs, and their figures in the table are of the revision before.
-  `test-top-dumps` and `test-accept-range-one_engine` were stopped by their 1,800 s time limit
-  there and have no result. A run of `test-top-reset` against the
-  former reset stage (the gate on the raw `rst_n`, applied to a copy of the RTL) fails on every
-  transfer placed at E0, as it must.
+- The last run of the CI checks finished `make formal` (all 12 proofs, the front end's included),
+  `make lint`, `make elab` and `make test` (98 of 101 tests pass; `top-review-handoff-late` is
+  listed, and the front end's two reset tests failed on the revision before its last register file
+  change, which they checked, and pass after it), but not `make coverage` or `make mutants`, so the
+  coverage and mutant figures of the tracking block are of release 1.0. A run of `test-top-reset`
+  against the former reset stage (the gate on the raw `rst_n`, applied to a copy of the RTL) fails
+  on every transfer placed at E0, as it must.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
   through the ports is known to hold an acquisition result until its handoff is late: a held
   output stream delays only its own channel's status record, and a backlog of one command on each
@@ -288,8 +284,7 @@ or hang is known in the RTL.
   was not run again, so the CI wall clock of this release (36.7 minutes before the change, against
   the requirements' half hour) is not measured.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
-  machine, so each proof task has 3,000 s of wall clock. On the RTL with the side-peak lock it was
-  stopped at depth 405 with no violation found, and has not been run to its depth.
+  machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
   cycle without a read. No user may read the word written in the same cycle, which the register
   file's timing library does not define, and an assertion bound to every wrapper checks it in every
@@ -389,12 +384,12 @@ The block's checks run in the same make targets as the tracking block's (`make l
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and both builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven in both builds | `make elab` |
-| tests | @@IFMTESTS@@ | `make test` |
+| tests | 34 registered tests, all passing on the final RTL: the model's hand-worked checks, the notch and blanker unit tests against the model, the blanker from X, two bring-up tests, the 11 top tests in each build, the five acceptance cases shortened and the chained test. The top tests of both builds were run again after the last register file change | `make test` |
 | seeds | 176 of 176 top test runs pass on seeds 1 to 8 in both builds, on a revision before the last register file change; 44 of 44 on seeds 2 and 3 on the final RTL | `make ifm-top-seeds` |
 | blanker soak | 16 of 16 runs of a million samples pass | `make soak-ifm-blank` |
 | formal | the input stage proved unbounded: one sample handed on per sample taken, drops flagged, mark and tags on the right sample | `make formal-ifm_in` |
-| coverage | @@IFMCOV@@ | `make coverage-ifm` |
-| mutants | @@IFMMUT@@ | `make mutants` |
+| coverage | lines 100 % (163 of 163), branches 95.5 % (315 of 330), 17 of 17 cover points, on the revision before the last register file change | `make coverage-ifm` |
+| mutants | 30 rows of the block's own table (deliberate test bugs on copies, `dv/ifm/mutants/mutants.tsv`): 28 killed, 2 waived with their reasons; the table ran in 5 min 45 s | `make mutants` |
 | no interference, release length | 8 seeds: 0.00 dB loss, no stage engaged, nothing blanked (target at most 0.2 dB, no stage, at most 10^-4 blanked) | `make accept-ifm-full` |
 | one CW at J/N 30 dB, release length | 8 seeds: engaged after 14,071 to 16,653 samples (target 20,000), 0.93 dB mean loss, 0.33 to 2.96 dB by seed (target 1 dB); float model 0.88 dB | `make accept-ifm-full` |
 | two CWs at 25 dB, one drifting, release length | 4 of 8 seeds run: 0.66 dB mean (target 1.5 dB); float model 0.59 dB | `make accept-ifm-full` |
@@ -403,10 +398,10 @@ The block's checks run in the same make targets as the tracking block's (`make l
 | design against float model | within 0.14 dB in all 28 release-length runs (target 0.5 dB), every run bit-exact against the fixed-point model | `make accept-ifm-full` |
 | shortened acceptance cases | none 0.00 dB, CW 0.44 dB (engaged at 16,401 samples), two CWs 1.54 dB, DME 0.55 dB, CW and DME 0.84 dB, one seed each, each within 0.5 dB of the float model and bit-exact | `make test-ifm-accept-*` |
 | chained with the tracking block | one-engine build behind the front end with a CW at J/N 30 dB: the channel locks once and holds within 0.019 chip and 12 Hz over the last half of the run (shortened) | `make test-ifm-chain` |
-| synthesis, default build | 89,122 cells, 15,917 registers, no macro; worst slack -276.2 ps with ideal clocks, in the notch stage, +2 ps by the synthesis tool's layout estimate | `make synth-ifm` |
-| layout, default build | setup +333.0 ps and hold +36.7 ps (slow), hold +5.5 ps (fast), no router DRC or unrouted net; synthesized and routed netlists proved equal | `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` |
+| synthesis, default build | on the revision before the last register file change: 89,122 cells, 15,917 registers, no macro; worst slack -276.2 ps with ideal clocks, in the notch stage, +2 ps by the synthesis tool's layout estimate | `make synth-ifm` |
+| layout, default build | on the same revision: setup +333.0 ps and hold +36.7 ps (slow), hold +5.5 ps (fast), no router DRC or unrouted net; synthesized and routed netlists proved equal | `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` |
 | synthesis and layout, ifm_min | 27,425 cells, 4,866 registers, -201.9 ps with ideal clocks; layout setup +400.2 ps, hold +32.3 ps (slow) and +8.1 ps (fast), no DRC, on the netlist before the last notch timing change | `make synth-ifm_min`, `make pnr-ifm_min` |
-| gate level | both synthesized netlists leave reset from X with every control output known, the first `LOOKAHEAD` outputs zero and unmarked, one output per sample and every mark out | `make gate-sim-ifm`, `make gate-sim-ifm_min` |
+| gate level | on the same revision, both synthesized netlists leave reset from X with every control output known, the first `LOOKAHEAD` outputs zero and unmarked, one output per sample and every mark out | `make gate-sim-ifm`, `make gate-sim-ifm_min` |
 
 ## Known issues
 
