@@ -1,10 +1,10 @@
 # DESIGN
-# PNR_TOP and PNR_NAME are set by syn.mk for the block being laid out.
+# PNR_TOP, PNR_NAME and PNR_SDC are set by syn.mk for the block being laid out.
 export PLATFORM       = asap7
 export DESIGN_NAME    = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_NAME)
 export VERILOG_FILES  =
-export SDC_FILE       = $(PNR_SYN_DIR)/lao_top.sdc
+export SDC_FILE       = $(PNR_SDC)
 
 # CORNERS
 export CORNER       = WC

@@ -1,26 +1,19 @@
 # INTERFERENCE MITIGATION FRONT END
-# Included by syn.mk. The front end is built alone at the tracking block's clock, with the port
-# budgets of its own constraints file. ifm is the default build (four stages, look-ahead 128) and
-# ifm_min the smallest (one stage, look-ahead 16).
+# Included by syn.mk. The front end is built alone at the tracking block's clock, and its synthesis
+# and layout read its own constraints file. ifm is the default build (four stages, look-ahead 128)
+# and ifm_min the smallest (one stage, look-ahead 16).
 IFM_SDC := $(SYN_ROOT)/lao_ifm_top.sdc
 
 BLOCK_TOP_ifm        := lao_ifm_top
 BLOCK_LISTS_ifm      := $(RTL_DIR)/ifm/builds/ifm_default.f
 BLOCK_PARAMS_ifm     := NUM_NOTCH=4 LOOKAHEAD=128
+BLOCK_SDC_ifm        := $(IFM_SDC)
 BLOCK_TOP_ifm_min    := lao_ifm_top
 BLOCK_LISTS_ifm_min  := $(RTL_DIR)/ifm/builds/ifm_min.f
 BLOCK_PARAMS_ifm_min := NUM_NOTCH=1 LOOKAHEAD=16
+BLOCK_SDC_ifm_min    := $(IFM_SDC)
 
 IFM_BLOCKS := ifm ifm_min
-
-.PHONY: $(addprefix synth-,$(IFM_BLOCKS))
-
-$(addprefix synth-,$(IFM_BLOCKS)): synth-%:
-	@$(foreach list,$(call block_lists,$*),[ -f $(list) ] || { echo "$(list) is missing"; exit 1; };)
-	@echo "synthesis of $* ($(call block_top,$*))"
-	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(IFM_SDC))
-	@$(call syn_figures,$(SYN_BUILD)/$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/$*/figures.txt
-	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist of each build starts from unknown values, streams past its fill and is

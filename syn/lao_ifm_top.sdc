@@ -20,7 +20,6 @@ set_output_delay -clock clk_io -min 50.0 [all_outputs]
 
 set_load 2.0 [all_outputs]
 
-# RESET
-# rst_n reaches the reset registers of every unit and the handshake gates of the register file on
-# one unbuffered net, so it is left untimed until the clock tree exists, as for the tracking block.
-set_false_path -from [get_ports rst_n]
+# EXCEPTIONS
+# None. rst_n drives only the first register of each unit's reset stages, and the ports close from
+# those stages, so it is timed against the port budgets like any other data input.

@@ -4,7 +4,7 @@ set clk_period 2778.0
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT DELAYS
-# Every port is synchronous to clk. The budgets leave the far side 60 percent of the cycle.
+# Every port is synchronous to clk. The budgets give the far side 40 percent of the cycle.
 # The delays are given against a virtual copy of clk, which the layout flow aligns with the arrival
 # of the clock tree at the registers. The neighbours sit on a tree like this one, so without it the
 # insertion delay (about 0.5 ns on large blocks) would show up as hold violations at every input

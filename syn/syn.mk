@@ -42,6 +42,9 @@ BLOCK_PARAMS_corr := NUM_ENGINES=1
 BLOCK_PARAMS_trk  := NUM_ENGINES=1
 BLOCK_PARAMS_ctl  := NUM_ENGINES=1
 
+# Every block is synthesized and laid out with the constraints of its own IP, the tracking block's
+# unless BLOCK_SDC_<block> names another.
+
 # The command queue of control is a small block with a tiled RAM of six register file macros, laid
 # out alone to check that the macros place and route.
 BLOCK_TOP_cmdq   := lao_ctl_cmdq
@@ -50,6 +53,7 @@ BLOCK_LISTS_cmdq := $(RTL_DIR)/common/common.f $(RTL_DIR)/ctl/ctl.f
 block_top    = $(or $(BLOCK_TOP_$(1)),$(if $(BLOCK_LISTS_$(1)),lao_top,lao_$(1)))
 block_lists  = $(or $(BLOCK_LISTS_$(1)),$(RTL_DIR)/common/common.f $(RTL_DIR)/$(1)/$(1).f)
 block_params = $(BLOCK_PARAMS_$(1))
+block_sdc    = $(or $(BLOCK_SDC_$(1)),$(SYN_SDC))
 
 .PHONY: synth synth-units pnr equiv gate-sim gate-sim-intake gate-sim-reduced figures
 
@@ -59,7 +63,7 @@ synth: synth-default
 synth-%:
 	@$(foreach list,$(call block_lists,$*),[ -f $(list) ] || { echo "$(list) is missing"; exit 1; };)
 	@echo "synthesis of $* ($(call block_top,$*))"
-	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(SYN_SDC))
+	@$(call syn_run,$(SYN_BUILD)/$*,$(call block_top,$*),$(call block_lists,$*),$(call block_params,$*),$(SYN_LIBS),$(SYN_DONT_USE),$(call block_sdc,$*))
 	@$(call syn_figures,$(SYN_BUILD)/$*,$(RAM_MACROS)) | tee $(SYN_BUILD)/$*/figures.txt
 	@head -n 10 $(SYN_BUILD)/$*/setup_ends.txt
 
@@ -102,7 +106,8 @@ pnr-%: synth-%
 	@echo "layout of $*"
 	@rm -rf $(PNR_BUILD)/$*
 	@$(call pnr_run,$(PNR_BUILD)/$*,$(SYN_ROOT)/config.mk,$(SYN_BUILD)/$*/netlist.v,finish,\
-	  PNR_TOP=$(call block_top,$*) PNR_NAME=$* PNR_SYN_DIR=$(SYN_ROOT) $(call pnr_block_flags,$*))
+	  PNR_TOP=$(call block_top,$*) PNR_NAME=$* PNR_SYN_DIR=$(SYN_ROOT) PNR_SDC=$(call block_sdc,$*) \
+	  $(call pnr_block_flags,$*))
 	@$(call pnr_check,$(call pnr_reports,$*)/signoff.txt)
 
 # EQUIVALENCE
