@@ -61,7 +61,7 @@ package lao_ctl_pkg;
       W_CODE_CHIP:    return 32'h0000_3FFF;
       W_SEC_PHASE:    return 32'h7F7F_7F7F;
       W_SLEW:         return 32'h03FF_FFFF;
-      W_ACQ_SEARCH:   return 32'h377F_3F03;
+      W_ACQ_SEARCH:   return 32'h3773_3F03;
       W_ACQ_START:    return 32'h0000_3FFF;
       W_ACQ_TEST:     return 32'h0000_00FF;
       default:        return (word < WORD_W'(RW_WORDS)) ? 32'hFFFF_FFFF : 32'h0;
