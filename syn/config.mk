@@ -30,10 +30,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.55
 
-# Hold repair aims 10 ps past zero. On the reduced build a few endpoints lost up to 2 ps at the fast
-# corner between the repair estimate and the extracted parasitics. The loop unit lost 14 ps on two of
-# its symbol register bits, so its repair aims 25 ps past zero.
-ifeq ($(PNR_NAME),trk)
+# Hold repair aims 10 ps past zero. Paths of the loop unit lost up to 14 ps at the fast corner
+# between the repair estimate and the extracted parasitics, alone and inside the reduced build, so
+# the repair of both blocks aims 25 ps past zero.
+ifneq ($(filter trk reduced,$(PNR_NAME)),)
 export HOLD_SLACK_MARGIN ?= 25
 endif
 export HOLD_SLACK_MARGIN ?= 10
