@@ -139,6 +139,9 @@ captured or read.
    * - ``A >= 32 * L``
      - the bin correction of the handoff could reach L
 
+In the block only the last four conditions can hold, because control rejects an acquire that
+fails one of the others before it sends a request (interface specification, Parameter classes).
+
 The two rate checks bound the code rate of every bin to ``0 < R - A <= R_b <= R + A`` and
 ``Rd_b < 2^32``. The decimated rate therefore fits the 32-bit rate word of the replay code NCO, whose
 fraction carries at most once per replay step, so the replica moves by at most one chip per

@@ -486,7 +486,13 @@ and has no effect. It queues no command, so it gets no completion, no status rec
      - ``CN0``
      - RO
      - 0
-     - [15:0] C/N0 estimate, dB-Hz, unsigned 8.8
+     - [15:0] C/N0 estimate, dB-Hz, unsigned 8.8, the channel's last estimate, kept after a
+       release
+
+``STATE`` [3:2] gives the mode of the armed or running start or of the last committed mode change.
+For a handoff it is the search's mode after handoff once the result is taken. The field has no
+meaning while the channel is IDLE or ACQUIRING. ``STATE`` [17] is set exactly while the channel is
+TRACKING.
 
 Commands
 --------
@@ -529,9 +535,10 @@ Ending a command in flight
 The old command is withdrawn from the NCO unit and the acquisition engine. If what it armed had
 already taken effect and that was its goal (a retune that committed, an acquire whose handoff
 committed), it completes as done; otherwise it completes as superseded. A running channel keeps
-running with the settings in force. An acquisition in progress is stopped, the engine releases the
-channel's code memory and acknowledges, and only then does the channel leave ACQUIRING (as IDLE) and
-the old command complete. After that the new command is evaluated against the resulting state.
+running with the settings in force. A withdrawn start that had not reached S leaves the channel
+IDLE. An acquisition in progress is stopped, the engine releases the channel's code memory and
+acknowledges, and only then does the channel leave ACQUIRING (as IDLE) and the old command
+complete. After that the new command is evaluated against the resulting state.
 
 Legality and effect
 ~~~~~~~~~~~~~~~~~~~
@@ -552,8 +559,10 @@ Legality and effect
      - rejected, illegal
      - commits at the next boundary with the staged rates and slew, then PULL_IN
    * - release
-     - done at once
+     - done at once, generation unchanged
      - stops at once, then IDLE
+
+A retune or mode change leaves the state and mode in ``STATE`` unchanged until its commit.
 
 .. list-table:: Completions
    :header-rows: 1
@@ -616,7 +625,6 @@ A few further rules complete the command behaviour.
   search ran.
 * A ``TIME_LOAD`` write accepted before A has no effect on the acquire. One accepted in T or later
   meets the handoff start as a time load meets any armed start.
-* A completion caused by a commit (done, or failed by a time load) carries the commit's sample time.
 
 Parameter classes
 ~~~~~~~~~~~~~~~~~
@@ -658,7 +666,8 @@ Reserved is tested before legality, and legality before range.
      - yes
      - yes
      -
-   * - chip index below L, supplied secondary indices below their lengths
+   * - chip index (``ST_ACQ_START`` for an acquire) below L, supplied secondary indices below
+       their lengths
      - yes
      -
      -
@@ -673,13 +682,16 @@ Reserved is tested before legality, and legality before range.
      -
      - yes
      -
-   * - search limits of Acquisition arithmetic
+   * - halfband stages and mode after handoff in ``ST_ACQ_SEARCH`` other than 3
      -
      -
      -
      - yes
 
-The range checks use multiplies and compares only.
+Control makes these checks with multiplies and compares only, and a command that fails one gets
+only its status record. The rate, snapshot, window and bin-correction limits of an acquire are
+checked by the engine (Acquisition arithmetic, Range checks), which answers with the range-error
+bit set, so control sends that acquisition record and then rejects the acquire as out of range.
 
 Channel states
 ~~~~~~~~~~~~~~
@@ -804,7 +816,8 @@ loop processor.
    * - [39:32]
      - generation
    * - [31:0]
-     - sequence number, incremented for every record written into the FIFO
+     - sequence number, 0 for the first record after reset and incremented for every record
+       written into the FIFO
 
 Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27:21] E5b-Q into a
 28-bit field, written below as ``SEC``.
@@ -826,7 +839,11 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
        secondary wipe
    * - status
      - w1 [7:0] tag, [11:8] opcode, [15:12] completion, [19:16] reason, [63:32] completion count;
-       w2 receiver time of the completion
+       w2 receiver time of the completion, which is the next sample to issue in the cycle in which
+       control completes the command. A completion caused by a commit gives the commit's sample
+       instead, and an armed start dropped by a time load gives the sample on which the NCO unit
+       dropped it (the loaded sample, or the next one for a start armed as the loaded sample
+       passed its slot).
    * - acquisition
      - w1 receiver time at which the handoff phase holds; w2 [13:0] chip index, [63:32] chip fraction;
        w3 [31:0] carrier frequency, [63:32] code rate; w4 [15:0] peak, [31:16] second peak,
@@ -841,7 +858,9 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
        [1] frequency, [2] code lock and [3] side-peak correction)
 
 A measurement record is sent for every running channel with measurement records enabled, on every
-measurement sample. Dump, symbol and event records are sent when enabled in ``REC_EN``.
+measurement sample. The C/N0, state, mode and secondary wipe in w6 are control's values when the
+record is assembled, so they can lag the measurement sample by the reports still in the loop queue.
+Dump, symbol and event records are sent when enabled in ``REC_EN``.
 
 Interrupt
 ---------
