@@ -348,7 +348,8 @@ The number of epochs per dump follows these rules.
 * Otherwise N is the commanded ``N_INT``, and the secondary wipe is on when the secondary phase was
   supplied and off when it was not.
 * A change of N (after sync, or from a retune or mode change) takes effect only on a boundary that
-  is aligned for the new N. Until then the old N stays in force.
+  is aligned for the new N. Until then the old N stays in force. The test takes the data indices of
+  the boundary sample after any slew or sync adjustment applied on it.
 * An epoch is aligned for N when ``DATA_EN`` is clear, or when both data secondary indices
   (s[0] and s[2]) are multiples of N. With ``DATA_EN`` set, N must be a power of two that divides both
   data secondary lengths, so the test is a mask of the low bits.
@@ -356,8 +357,9 @@ The number of epochs per dump follows these rules.
 A retune or mode change is committed on the next boundary after it is armed. On that sample the
 channel takes the new settings (not the code or secondary lengths, which only a start sets), a retune
 also takes its carrier frequency, code rate and slew, the generation increments and the integration
-that starts there is the first of the new generation. A release stops the channel at once, discards
-the partial integration and any armed start or pending commit, and increments the generation.
+that starts there is the first of the new generation. A release of a channel in PULL_IN or
+TRACKING stops it at once, discards the partial integration and any armed start or pending commit,
+and increments the generation.
 
 Loop updates
 ------------
