@@ -1,4 +1,4 @@
-TOP_TESTS := top-reset top-codes top-dumps top-commands top-track
+TOP_TESTS := top-reset top-codes top-dumps top-commands top-track top-regs-reserved
 TEST_PREREQS += $(TOP_TB_DIR)/Vlao_top
 TESTS += $(TOP_TESTS)
 
