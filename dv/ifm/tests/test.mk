@@ -17,7 +17,7 @@ test-ifm-model:
 # random initial state. The build parameters are repeated as plusargs for the scoreboard.
 IFM_TOP_TESTS := ifm-top-stream ifm-top-rates ifm-top-traffic ifm-top-apply ifm-top-commands \
                  ifm-top-duty ifm-top-saturation ifm-top-reset ifm-top-strobe ifm-top-overrun \
-                 ifm-top-access
+                 ifm-top-access ifm-top-regs-reserved
 IFM_MIN_TESTS := $(subst ifm-top-,ifm-top-min-,$(IFM_TOP_TESTS))
 TESTS += $(IFM_TOP_TESTS) $(IFM_MIN_TESTS)
 
