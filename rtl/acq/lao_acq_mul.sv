@@ -5,7 +5,7 @@ module lao_acq_mul #(
     localparam int unsigned P_W = A_W + B_W
 ) (
     input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                  clear,      // reset, or drop every product in flight
     input  logic                  in_valid,
     input  logic signed [A_W-1:0] a,
     input  logic signed [B_W-1:0] b,
@@ -95,7 +95,7 @@ module lao_acq_mul #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (clear) begin
       valid_pipe <= '0;
     end else begin
       valid_pipe <= {valid_pipe[DEPTH-2:0], in_valid};

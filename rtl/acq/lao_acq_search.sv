@@ -139,7 +139,7 @@ module lao_acq_search
       .B_W(B_W)
   ) u_mul (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .clear    (!rst_n || (state == S_ABORT)),
       .in_valid (mul_go),
       .a        (mul_a),
       .b        (mul_b),
@@ -641,6 +641,9 @@ module lao_acq_search
             active       <= 1'b0;
           end
 
+          // The multiplier is cleared in this state, which lasts at least one cycle and issues
+          // nothing. A product still in flight, issued as late as the abort cycle, would otherwise
+          // land in the first multiply wait of the next search.
           S_ABORT: begin
             if (reads_outstanding == '0) begin
               aborted <= 1'b1;
