@@ -27,5 +27,8 @@ bind lao_acq lao_acq_chk #(
     .code_rsp_valid   (code.rsp_valid),
     .reads_outstanding(reads_outstanding),
     .capture_start    (capture_start),
-    .capture_time     (capture_time)
+    .capture_time     (capture_time),
+    .search_start     (search_start),
+    .mul_issue        (u_search.mul_go),
+    .mul_done         (u_search.mul_done)
 );

@@ -30,7 +30,10 @@ module lao_acq_chk
     input logic                  code_rsp_valid,
     input logic     [       4:0] reads_outstanding,
     input logic                  capture_start,
-    input logic     [TIME_W-1:0] capture_time
+    input logic     [TIME_W-1:0] capture_time,
+    input logic                  search_start,
+    input logic                  mul_issue,
+    input logic                  mul_done
 );
 
   localparam int unsigned NUM_CHANNELS = SLOTS * NUM_ENGINES;
@@ -56,6 +59,22 @@ module lao_acq_chk
 
   a_capture_only_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) capture_start |-> busy);
+
+  // SEARCH MULTIPLIER
+  // Multiplies issued since the last search start and not yet answered. A product that arrives
+  // while none is pending was issued by an earlier search.
+  logic [3:0] mul_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_unit || search_start) begin
+      mul_pending <= '0;
+    end else begin
+      mul_pending <= mul_pending + 4'(mul_issue) - 4'(mul_done);
+    end
+  end
+
+  a_product_of_own_search :
+  assert property (@(posedge clk) disable iff (!rst_n_unit) mul_done |-> mul_pending != '0);
 
   // LIVE REQUESTS
   // A channel is live from its request until its result is taken or its cancel is acknowledged.
