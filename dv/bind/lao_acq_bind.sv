@@ -29,6 +29,7 @@ bind lao_acq lao_acq_chk #(
     .capture_start    (capture_start),
     .capture_time     (capture_time),
     .search_start     (search_start),
+    .search_abort     (search_abort),
     .mul_issue        (u_search.mul_go),
     .mul_done         (u_search.mul_done)
 );

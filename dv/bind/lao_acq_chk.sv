@@ -32,6 +32,7 @@ module lao_acq_chk
     input logic                  capture_start,
     input logic     [TIME_W-1:0] capture_time,
     input logic                  search_start,
+    input logic                  search_abort,
     input logic                  mul_issue,
     input logic                  mul_done
 );
@@ -45,11 +46,15 @@ module lao_acq_chk
       res
   ));
 
+  // A cancelled search issues no further code read, so its abort withdraws a waiting request.
   a_code_req_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    code_req_valid && !code_req_ready |=> code_req_valid && $stable(
+    code_req_valid && !code_req_ready && !search_abort |=> code_req_valid && $stable(
       {code_req_chan, code_req_code, code_req_sec, code_req_word}
   ));
+
+  a_no_code_read_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) search_abort |=> !code_req_valid);
 
   a_at_most_four_code_reads_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) reads_outstanding <= 5'd4);
