@@ -896,6 +896,132 @@ module tb_acq;
     end
   endtask
 
+  // CANCEL SWEEP
+  // A running search is cancelled once at every cycle offset from its launch until its code
+  // reads are done, with a short legal search queued behind it. The queued search must pass its
+  // range checks, read its code and match the model each time.
+  longint code_requests;
+  longint code_answers;
+  int     aborts_on_multiply;  // aborts in the cycle of a multiply issue
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_requests      <= 0;
+      code_answers       <= 0;
+      aborts_on_multiply <= 0;
+    end else begin
+      if (code.req_valid && code.req_ready) code_requests <= code_requests + 1;
+      if (code.rsp_valid) code_answers <= code_answers + 1;
+      if (dut.u_acq_chk.search_abort && dut.u_acq_chk.mul_issue)
+        aborts_on_multiply <= aborts_on_multiply + 1;
+    end
+  end
+
+  function automatic int code_reads(input acq_req_t q);
+    return (q.code_len + 63) / 64 + (q.sec_valid ? (q.sec_len + 63) / 64 : 0);
+  endfunction
+
+  function automatic acq_req_t sweep_request(input int chan, input int tag);
+    acq_req_t q;
+    q           = '0;
+    q.chan      = CHAN_W'(chan);
+    q.tag       = TAG_W'(tag);
+    q.blocks_m1 = 2'd0;
+    q.bins_m1   = 6'd2;
+    q.tcoh_m1   = 2'd0;
+    q.nnc_m1    = 3'd0;
+    q.stages    = 2'd0;
+    q.sideband  = 1'b0;
+    q.code_len  = 15'd127;
+    q.code_rate = 32'h4000_0000;  // 4 samples per chip
+    q.carr_freq = 32'sd1234567;
+    q.bin_step  = 32'sd233000;
+    q.ratio     = 8'h18;
+    q.sec_valid = 1'b1;
+    q.sec_len   = 8'd100;
+    q.sec_phase = 7'd37;
+    return q;
+  endfunction
+
+  task automatic abort_sweep();
+    acq_req_t a;
+    acq_req_t b;
+    acq_res_t res;
+    longint   offer_now;
+    longint   requests_at_launch;
+    longint   answers_at_launch;
+    longint   requests_at_ack;
+    longint   reads_seen;
+    int       ack_count;
+    int       offset;
+    bit       reads_done;
+
+    offset     = 0;
+    reads_done = 1'b0;
+    while (!reads_done) begin
+      // running search with a long code load, queued search short
+      a           = make_request(2, offset % 256);
+      a.code_len  = 15'd1023;
+      a.sec_valid = 1'b1;
+      b           = sweep_request(3, (offset + 128) % 256);
+      if (derive(a).range_err || derive(b).range_err) begin
+        fail("sweep: a request is out of range in the model");
+        return;
+      end
+      set_signal(b, 2.0, 0.0);
+      b.start_chip = 14'(start_chip_for(b, 400));
+
+      code_chan_expected = a.chan;
+      send_request(a);
+      send_request(b);
+      do @(posedge clk); while (!ctl.busy);
+      requests_at_launch = code_requests;
+      answers_at_launch  = code_answers;
+      repeat (offset) @(posedge clk);
+      ack_count = acks.size();
+      send_cancel(a.chan, a.tag);
+      if ((offset == 0) && (code_requests != requests_at_launch))
+        fail("sweep: the first cancel came after the range checks");
+      reads_done = (code_answers - answers_at_launch == longint'(code_reads(a)));
+
+      for (int k = 0; k < 20 && acks.size() == ack_count; k++) @(posedge clk);
+      if (acks.size() != ack_count + 1) begin
+        fail($sformatf("sweep offset %0d: cancel not acknowledged", offset));
+        return;
+      end
+      captures.delete();
+      requests_at_ack    = code_requests;
+      code_chan_expected = b.chan;
+      wait_result(b.chan, b.tag, res, offer_now);
+      code_chan_expected = -1;
+
+      if (res.range_err)
+        fail($sformatf("sweep offset %0d: queued search failed its range checks", offset));
+      reads_seen = code_requests - requests_at_ack;
+      if (reads_seen != longint'(code_reads(b)))
+        fail($sformatf("sweep offset %0d: queued search made %0d code reads", offset, reads_seen));
+      check_result(b, res, offer_now, 1'b0, $sformatf("sweep offset %0d", offset));
+      foreach (results[k]) begin
+        if (results[k].chan == a.chan)
+          fail($sformatf("sweep offset %0d: result for the cancelled search", offset));
+      end
+      if (errors != 0) return;
+
+      offset++;
+      if (offset > 400) begin
+        fail("sweep: the code reads never finished before a cancel");
+        return;
+      end
+    end
+
+    // The first range-check multiply is issued before a cancel can be taken, the other three
+    // must each have met an abort.
+    if (aborts_on_multiply < 3)
+      fail($sformatf("sweep: only %0d aborts met a multiply issue", aborts_on_multiply));
+    $display("sweep: %0d cancel offsets, %0d aborts in a multiply issue cycle", offset,
+             aborts_on_multiply);
+  endtask
+
   // BACKWARD WRAP OF A BIN CORRECTION
   // At 4 samples per chip every phase falls on a quarter chip. A probe search measures the span
   // from capture 0 to capture 1, and the second search trims that span to a whole number of chips
@@ -1230,6 +1356,7 @@ module tb_acq;
       "search": search_scenarios();
       "wrap": wrap_test();
       "tracker": tracker_test();
+      "abort": abort_sweep();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 

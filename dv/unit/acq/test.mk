@@ -1,14 +1,14 @@
-TESTS += acq acq-wrap acq-tracker
+TESTS += acq acq-wrap acq-tracker acq-abort
 
 ACQ_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
                $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) \
                $(ROOT)/dv/unit/acq/tb_acq.sv
 
-# The three scenarios share one Verilator build, which each runs in its own folder.
+# The scenarios share one Verilator build, which each runs in its own folder.
 ACQ_VL_DIR  := $(BUILD)/acq-vl
 ACQ_VL_DEPS := $(wildcard $(RTL_DIR)/common/* $(RTL_DIR)/acq/* $(RTL_DIR)/macros/* $(ROOT)/dv/macros/*) \
                $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) $(ROOT)/dv/unit/acq/tb_acq.sv
-$(foreach t,acq acq-wrap acq-tracker,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
+$(foreach t,acq acq-wrap acq-tracker acq-abort,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
 
 $(ACQ_VL_DIR)/Vtb_acq: $(ACQ_VL_DEPS)
 	rm -rf $(ACQ_VL_DIR)
@@ -30,8 +30,9 @@ endef
 
 # The search scenario covers range checks, searches and cancels. The wrap scenario makes a bin
 # correction wrap backwards across the start of the code, and the tracker scenario drives the peak
-# tracker on its own with fewer cells than a search gives it.
-.PHONY: test-acq test-acq-wrap test-acq-tracker
+# tracker on its own with fewer cells than a search gives it. The abort scenario cancels a running
+# search at every cycle of its range checks and code reads, each time with a search queued behind.
+.PHONY: test-acq test-acq-wrap test-acq-tracker test-acq-abort
 test-acq: $(ACQ_VL_DIR)/Vtb_acq
 	$(call acq_test,acq,search)
 
@@ -40,3 +41,6 @@ test-acq-wrap: $(ACQ_VL_DIR)/Vtb_acq
 
 test-acq-tracker: $(ACQ_VL_DIR)/Vtb_acq
 	$(call acq_test,acq-tracker,tracker)
+
+test-acq-abort: $(ACQ_VL_DIR)/Vtb_acq
+	$(call acq_test,acq-abort,abort)
