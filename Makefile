@@ -179,7 +179,7 @@ TEST_LOCKS   := $(BUILD)/locks
 # Tests that need none of TEST_PREREQS, longest first. TEST_LONGEST start even before the shared
 # builds, and the other tests follow in TESTS order.
 TEST_LONGEST ?= corr ctl
-TEST_EARLY   ?= corr ctl acq acq-wrap acq-tracker rep trk trk-min nco ram corr-min intake fifo_ram \
+TEST_EARLY   ?= corr ctl acq acq-wrap acq-tracker acq-abort rep trk trk-min nco ram corr-min intake fifo_ram \
                 fifo_flops ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit nco-one model
 TEST_FREE  := $(TEST_EARLY) $(TEST_OWN_BUILD)
 TEST_ORDER := $(filter $(TEST_FREE),$(TESTS)) $(filter-out $(TEST_FREE),$(TESTS))

@@ -716,7 +716,7 @@ reference model) and add their own sequence.
   request on a channel of each slot. A start overtaken by the load must fail with reason 7 and
   send no request. The slot 0 case of a load in the request's own cycle fails (known issues).
 
-``tb_acq.sv`` has two besides the search of ``test-acq``.
+``tb_acq.sv`` has three besides the search of ``test-acq``.
 
 * ``wrap``: a bin correction wraps backwards across the start of the code, where the secondary index
   must step down. The request runs at exactly 4 samples per chip, a probe search measures the span
@@ -726,6 +726,11 @@ reference model) and add their own sequence.
 * ``tracker``: the peak tracker alone is driven with short runs of cells, which reaches the case
   where no kept cell lies outside the peak zone. A full search never leaves the tracker in that state
   at decision time.
+* ``abort`` (``test-acq-abort``): a running search is cancelled once at every cycle from its launch
+  until its code reads are done, with a short legal search queued behind it. The queued search must
+  pass its range checks, make exactly its own code reads and match the model bit for bit, and the
+  cancelled one must give no result. At least three of the cancels fall in a cycle that issues a
+  multiply.
 
 The search of ``test-acq`` also runs a detecting search at the code rate of a 20 Msps input without
 a halfband stage, and bit-exact searches at the highest legal rates with no stage and with two
