@@ -219,6 +219,7 @@ module lao_ctl
       .dump_chan       (dump_in.dump.chan),
       .dump_gen        (dump_in.dump.gen),
       .dump_rate       (dump_in.dump.code_rate),
+      .dump_wipe       (dump_in.dump.sec_wipe),
       .loop_stage_valid(loop_stage_valid),
       .loop_stage_chan (loop_stage_chan),
       .loop_stage_data (loop_stage_data),

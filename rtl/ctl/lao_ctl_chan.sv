@@ -35,6 +35,7 @@ module lao_ctl_chan
     input logic        [CHAN_W-1:0] dump_chan,
     input logic        [ GEN_W-1:0] dump_gen,
     input logic        [RATE_W-1:0] dump_rate,
+    input logic                     dump_wipe,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output ctx_t ctx,
@@ -302,15 +303,17 @@ module lao_ctl_chan
             hit_lock = 1'b1;
           end
         end
-        RPT_SYNC: next.sec_wipe = 1'b1;
-        RPT_CN0:  next.cn0 = rpt.value[15:0];
-        default:  ;
+        RPT_CN0: next.cn0 = rpt.value[15:0];
+        default: ;
       endcase
     end
 
     // dumps of the current generation
+    // The wipe flag follows the dumps and not the sync report, because a commit on the boundary
+    // of the sync update drops the update.
     if (dump_fire && dump_chan == CHAN && dump_gen == next.gen) begin
       next.live_rate = dump_rate;
+      if (dump_wipe && is_running(next.state)) next.sec_wipe = 1'b1;
       if (next.fl_valid && next.fl_phase == PH_PULL && next.pull_limit != '0) begin
         if (!cleared && pull_reached) begin
           next.fl_phase = PH_FAILING;
