@@ -471,7 +471,9 @@ and has no effect. It queues no command, so it gets no completion, no status rec
      - RO
      - 0
      - [1:0] state, [3:2] mode, [6:4] commands queued, [7] command in flight, [15:8] generation,
-       [16] secondary wipe on, [17] locked, [18] queue-full sticky (W1C)
+       [16] secondary wipe on (1 from the cycle after control takes the commit notice of a start
+       with the secondary phase supplied, or a dump of the channel's generation with its secondary
+       wipe set, until the channel stops), [17] locked, [18] queue-full sticky (W1C)
    * - 0x94
      - ``LAST_STATUS``
      - RO
@@ -823,7 +825,7 @@ Secondary indices are packed as [6:0] E5a-I, [13:7] E5a-Q, [20:14] E5b-I and [27
      - w1 receiver time of the measurement sample; w2 [31:0] carrier phase, [63:32] carrier cycles;
        w3 [31:0] chip fraction, [45:32] chip index; w4 [31:0] carrier frequency, [63:32] code rate;
        w5 [31:0] epoch count, [59:32] ``SEC``; w6 [15:0] C/N0, [17:16] state, [19:18] mode, [20]
-       secondary wipe
+       secondary wipe (``STATE`` [16] in the cycle the record is written)
    * - status
      - w1 [7:0] tag, [11:8] opcode, [15:12] completion, [19:16] reason, [63:32] completion count;
        w2 receiver time of the completion
