@@ -38,6 +38,16 @@ module lao_ctl_chk
     input nco_commit_t commit,
     input logic        tload_issued,
 
+    // DUMPS AND LOOP SETTINGS
+    // Only the header fields of a dump are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                   dump_fire,
+    input dump_t                  dump,
+    input logic                   loop_stage_valid,
+    input logic      [CHAN_W-1:0] loop_stage_chan,
+    input loop_cfg_t              loop_stage_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // COMMANDS AND COMPLETIONS
     input logic                                queue_pop,
     input logic              [CHAN_W-1:0]      queue_pop_chan,
@@ -253,6 +263,66 @@ module lao_ctl_chk
                      boundary_q && cpl[c].time_at == boundary_time_q)
     else $error("channel %0d: retune done away from its commit", c);
   end
+
+  // SECONDARY WIPE
+  // The channel's wipe flag rises only in the cycle after control takes a dump of the channel's
+  // generation with its wipe set, or the commit of a start that supplied the secondary phase. A
+  // sync report alone never sets it. Staged loop settings mark the phase as supplied only for such
+  // a start or once the wipe was seen in the run.
+  logic [MAX_CHANNELS-1:0] wipe_seen;
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_wipe
+    logic             req_here;
+    logic             start_phase;  // the last start sent supplied the phase
+    logic             start_wipe_q;
+    logic             dump_wipe_q;
+    logic [GEN_W-1:0] dump_gen_q;
+    logic             given;
+    logic             taken;
+
+    assign req_here = req_valid && req_ready && req.chan == CHAN_W'(c);
+    assign taken = (commit_valid && commit.chan == CHAN_W'(c) && !commit.failed) ||
+                   (rsp_valid && rsp.chan == CHAN_W'(c) && rsp.result == NRSP_COMMITTED);
+    assign given = start_wipe_q || (dump_wipe_q && dump_gen_q == view[c].gen);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        start_phase  <= 1'b0;
+        start_wipe_q <= 1'b0;
+        dump_wipe_q  <= 1'b0;
+        wipe_seen[c] <= 1'b0;
+      end else begin
+        if (req_here) start_phase <= req.kind == NREQ_START && req.cfg.sec_valid;
+        start_wipe_q <= taken && start_phase;
+        dump_wipe_q  <= dump_fire && dump.chan == CHAN_W'(c) && dump.sec_wipe;
+        if (req_here && (req.kind == NREQ_START || req.kind == NREQ_RELEASE)) wipe_seen[c] <= 1'b0;
+        else if (given) wipe_seen[c] <= 1'b1;
+      end
+      dump_gen_q <= dump.gen;
+    end
+
+    a_wipe_rises_on_applied_wipe:
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(view[c].sec_wipe) |-> given)
+    else $error("channel %0d: secondary wipe flag set without a wiped dump or a phased start", c);
+
+    a_wipe_off_when_stopped:
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     view[c].state != ST_PULL_IN && view[c].state != ST_TRACKING |->
+                     !view[c].sec_wipe)
+    else $error("channel %0d: secondary wipe flag set on a stopped channel", c);
+  end
+
+  if (NUM_CH < MAX_CHANNELS) begin : g_wipe_unused
+    assign wipe_seen[MAX_CHANNELS-1:NUM_CH] = '0;
+  end
+
+  a_staged_phase_given:
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   loop_stage_valid && loop_stage_data.sec_valid |->
+                   req_valid && req.chan == loop_stage_chan &&
+                   (req.kind == NREQ_START ? req.cfg.sec_valid : wipe_seen[loop_stage_chan]))
+  else $error("channel %0d: loop settings staged with a secondary phase never given",
+              loop_stage_chan);
 
   // CODE WRITE GATE
   // From the cycle after the evaluation of a command begins until the channel is IDLE again with

@@ -721,12 +721,14 @@ module tb;
   dump_t sent_dumps[$];
   int    dump_stall_max = 0;
 
-  task automatic send_dump(int c);
+  // wipe and gen of -1 leave the wipe random and take the channel's generation
+  task automatic send_dump(int c, int wipe = -1, int gen = -1);
     dump_t d;
     int stall;
     for (int k = 0; k < $bits(dump_t) / 32 + 1; k++) d[k*32+:32] = $urandom;
     d.chan = CHAN_W'(c);
-    d.gen  = nco_ch[c].gen;
+    d.gen  = (gen < 0) ? nco_ch[c].gen : 8'(gen);
+    if (wipe >= 0) d.sec_wipe = 1'(wipe);
     @(posedge clk);
     #1;
     dump.valid = 1;
@@ -1274,7 +1276,7 @@ module tb;
     rd(base(c) + R_CN0, v);
     `CHECK(v == 32'h2D80, "CN0 register")
     rd(base(c) + R_STATE, v);
-    `CHECK(v[16] && !v[17] && v[15:8] == nco_ch[c].gen, $sformatf("STATE 0x%0h", v))
+    `CHECK(!v[16] && !v[17] && v[15:8] == nco_ch[c].gen, $sformatf("STATE 0x%0h", v))
     `CHECK(record_count(REC_EVENT, c) == n_event + 3, "event records for lock, sync and loss")
     foreach (rx_start[k]) begin
       if (rx_words[rx_start[k]][63:60] == REC_EVENT && rx_words[rx_start[k]][47:40] == c &&
@@ -1823,6 +1825,177 @@ module tb;
     `CHECK(record_count(REC_EVENT, c) - events_before + int'(drops) == events_sent,
                $sformatf("%0d event records and %0d drops for %0d events", record_count(
                          REC_EVENT, c) - events_before, drops, events_sent))
+  endtask
+
+  // SECONDARY WIPE
+  // STATE [16] and the measurement record's w6 [20] read 1 from the first dump of the run with its
+  // wipe set, or from the commit of a start with the phase supplied. A sync report alone sets
+  // nothing, because a retune committed on the sync boundary drops the update.
+  task automatic wait_commit(int c, logic [7:0] gen);
+    int n = 0;
+    while (nco_ch[c].gen == gen && n < 4000) begin
+      @(posedge clk);
+      n++;
+    end
+    `CHECK(nco_ch[c].gen != gen, $sformatf("channel %0d: no commit", c))
+    wait_cycles(10);
+  endtask
+
+  task automatic read_loop(int c, output loop_cfg_t lc);
+    @(posedge clk);
+    #1;
+    loop_cfg.rd_chan = CHAN_W'(c);
+    @(posedge clk);
+    @(posedge clk);
+    lc = loop_cfg.rd_data;
+  endtask
+
+  task automatic expect_wipe(int c, bit wipe, string when);
+    logic [31:0] v;
+    rd(base(c) + R_STATE, v);
+    `CHECK(v[16] == wipe, $sformatf("channel %0d %s: STATE 0x%0h", c, when, v))
+  endtask
+
+  // measurement on every channel, checks w6 [20] of channel c
+  task automatic expect_meas_wipe(int c, bit wipe, string when);
+    int n;
+    int at;
+    n = record_count(REC_MEAS, c);
+    @(posedge clk);
+    #1;
+    nco.meas_done = 1;
+    nco.meas_time = time_now;
+    @(posedge clk);
+    #1;
+    nco.meas_done = 0;
+    wait_cycles(300);
+    `CHECK(record_count(REC_MEAS, c) == n + 1, $sformatf("channel %0d %s: measurement record", c,
+                                                           when))
+    at = -1;
+    foreach (rx_start[k]) begin
+      if (rx_words[rx_start[k]][63:60] == REC_MEAS && rx_words[rx_start[k]][47:40] == 8'(c)) begin
+        at = rx_start[k];
+      end
+    end
+    if (at >= 0) begin
+      `CHECK(rx_words[at+6][20] == wipe, $sformatf("channel %0d %s: measurement w6 0x%0h", c, when,
+                                                    rx_words[at+6]))
+    end
+  endtask
+
+  task automatic start_e5a(int c, bit phase, output int tag);
+    logic [7:0] gen;
+    stage_start(c);
+    wr(base(c) + R_INTEG, 32'h0001_0101);  // N_INT 1, SYNC_EN
+    wr(base(c) + R_SEC_PHASE, 32'h0001_0000);
+    wr(base(c) + R_FLAGS, 32'(phase));
+    gen = nco_ch[c].gen;
+    command(c, OP_TRACK_E5A, tag);
+    wait_commit(c, gen);
+  endtask
+
+  task automatic test_sec_wipe();
+    int c = 7;
+    int tag;
+    int t2;
+    logic [7:0] gen;
+    loop_cfg_t lc;
+
+    wr(base(c) + R_REC_EN, 32'h2);
+
+    // sync report, then the dump that begins on the boundary of the sync update
+    start_e5a(c, 1'b0, tag);
+    read_loop(c, lc);
+    `CHECK(lc.sync_en && !lc.sec_valid, "loop settings of the start without a phase")
+    expect_wipe(c, 1'b0, "after the start");
+    send_dump(c, 0);
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, tag, OP_TRACK_E5A, CPL_DONE, RSN_NONE);
+    send_report(c, RPT_SYNC, 32'd1);
+    wait_cycles(20);
+    expect_wipe(c, 1'b0, "after the sync report");
+    expect_meas_wipe(c, 1'b0, "after the sync report");
+    send_dump(c, 0);
+    send_dump(c, 1, int'(nco_ch[c].gen) - 1);
+    wait_cycles(5);
+    expect_wipe(c, 1'b0, "after dumps without the wipe or of another generation");
+    send_dump(c, 1);
+    expect_wipe(c, 1'b1, "after the first wiped dump");
+    expect_meas_wipe(c, 1'b1, "after the first wiped dump");
+
+    // a mode change keeps the wipe and stages the phase as supplied
+    gen = nco_ch[c].gen;
+    command(c, OP_TRACK_JOINT, t2);
+    wait_commit(c, gen);
+    read_loop(c, lc);
+    `CHECK(lc.sec_valid && lc.mode == MODE_JOINT, "loop settings of a mode change after sync")
+    expect_wipe(c, 1'b1, "after the mode change");
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, t2, OP_TRACK_JOINT, CPL_DONE, RSN_NONE);
+    command(c, OP_RELEASE, tag);
+    expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_wipe(c, 1'b0, "after the release");
+
+    // a retune committed on the sync boundary drops the update and the channel searches again
+    start_e5a(c, 1'b0, tag);
+    expect_wipe(c, 1'b0, "after the restart");
+    send_dump(c, 0);
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, tag, OP_TRACK_E5A, CPL_DONE, RSN_NONE);
+    send_report(c, RPT_SYNC, 32'd1);
+    wr(base(c) + R_CARR_FREQ, 32'h0100_0000);
+    wr(base(c) + R_CODE_RATE, 32'h1555_5555);
+    wr(base(c) + R_SLEW, 0);
+    command(c, OP_RETUNE, t2);
+    expect_cpl(c, t2, OP_RETUNE, CPL_DONE, RSN_NONE);
+    wait_cycles(10);
+    read_loop(c, lc);
+    `CHECK(lc.sync_en && !lc.sec_valid, "loop settings of a retune that dropped the sync update")
+    expect_wipe(c, 1'b0, "after the retune");
+    expect_meas_wipe(c, 1'b0, "after the retune");
+    repeat (3) send_dump(c, 0);
+    expect_wipe(c, 1'b0, "on the dumps of the retune");
+    send_report(c, RPT_SYNC, 32'd1);
+    send_dump(c, 0);
+    expect_wipe(c, 1'b0, "after the second sync report");
+    send_dump(c, 1);
+    expect_wipe(c, 1'b1, "after the second sync");
+    expect_meas_wipe(c, 1'b1, "after the second sync");
+
+    // a retune after sync stages the phase as supplied
+    command(c, OP_RETUNE, t2);
+    expect_cpl(c, t2, OP_RETUNE, CPL_DONE, RSN_NONE);
+    wait_cycles(10);
+    read_loop(c, lc);
+    `CHECK(lc.sec_valid, "loop settings of a retune after sync")
+    expect_wipe(c, 1'b1, "after a retune in sync");
+    command(c, OP_RELEASE, tag);
+    expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_wipe(c, 1'b0, "after the second release");
+
+    // a start with the phase supplied wipes from its commit
+    hold_commits = 1;
+    stage_start(c);
+    wr(base(c) + R_SEC_PHASE, 32'h0001_0000);
+    wr(base(c) + R_FLAGS, 32'h1);
+    gen = nco_ch[c].gen;
+    command(c, OP_TRACK_E5A, tag);
+    wait_cycles(150);
+    `CHECK(nco_ch[c].armed, "start with a phase not armed")
+    expect_wipe(c, 1'b0, "with the start armed");
+    hold_commits = 0;
+    nco_ch[c].commit_in = 5;
+    wait_commit(c, gen);
+    expect_wipe(c, 1'b1, "after the start with a phase");
+    read_loop(c, lc);
+    `CHECK(lc.sec_valid, "loop settings of the start with a phase")
+    send_report(c, RPT_LOCK);
+    expect_cpl(c, tag, OP_TRACK_E5A, CPL_DONE, RSN_NONE);
+    command(c, OP_RELEASE, tag);
+    expect_cpl(c, tag, OP_RELEASE, CPL_DONE, RSN_NONE);
+    expect_wipe(c, 1'b0, "after the last release");
+    wr(base(c) + R_FLAGS, 0);
+    wr(base(c) + R_REC_EN, 0);
   endtask
 
   // CANCEL MEETS COMMIT
@@ -2526,6 +2699,7 @@ module tb;
       "tload_start":         fork test_tload_start(); join
       "code_gate":           fork test_code_gate(); join
       "cmd_strobes":         fork test_cmd_strobes(); join
+      "sec_wipe":            fork test_sec_wipe(); join
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);
@@ -2566,6 +2740,8 @@ module tb;
     fork check_unique(); join
     $display("reset");
     fork test_reset(); join
+    $display("secondary wipe");
+    fork test_sec_wipe(); join
     fork check_unique(); join
   endtask
 
