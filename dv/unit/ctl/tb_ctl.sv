@@ -108,7 +108,7 @@ module tb;
       add_reg(b + R_SEC_PHASE, ACC_RW, 0, 32'h7F7F_7F7F);
       add_reg(b + R_FLAGS, ACC_RW, 0, '1);
       add_reg(b + R_SLEW, ACC_RW, 0, 32'h03FF_FFFF);
-      add_reg(b + R_ACQ_SEARCH, ACC_RW, 0, 32'h377F_3F03);
+      add_reg(b + R_ACQ_SEARCH, ACC_RW, 0, 32'h3773_3F03);
       add_reg(b + R_ACQ_START, ACC_RW, 0, 32'h3FFF);
       add_reg(b + R_ACQ_BIN, ACC_RW, 0, '1);
       add_reg(b + R_ACQ_TEST, ACC_RW, 0, 32'hFF);
