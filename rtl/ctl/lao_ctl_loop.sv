@@ -36,6 +36,7 @@ module lao_ctl_loop
   logic [      ADDR_W-1:0] waddr;
   logic [      ADDR_W-1:0] raddr;
   logic                    read_bank;
+  logic                    read_en;
 
   // widened so that a channel number indexes it in every build
   logic [MAX_CHANNELS-1:0] bank_all;
@@ -45,12 +46,17 @@ module lao_ctl_loop
   assign read_bank = bank_all[loop_cfg.rd_chan];
   assign raddr     = ADDR_W'({loop_cfg.rd_chan, read_bank});
 
+  // The queue head holds its power-up channel number until the first dump. Cut to the RAM address,
+  // a number above the build's channels names a real word, possibly the one being staged, so the
+  // RAM is read only for a channel of this build.
+  assign read_en   = loop_cfg.rd_chan < CHAN_W'(NUM_CH);
+
   lao_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH($bits(loop_cfg_t))
   ) u_ram (
       .clk  (clk),
-      .re   (1'b1),
+      .re   (read_en),
       .raddr(raddr),
       .rdata(loop_cfg.rd_data),
       .we   (stage_valid),
