@@ -27,4 +27,15 @@ module lao_ram_1r1w_chk #(
   assert property (@(posedge clk) (edges == 8) |-> !(re && we && (raddr == waddr)))
   else $error("lao_ram_1r1w %m: read of word %0d in the cycle it is written", raddr);
 
+  // ADDRESS RANGE
+  // A depth that is not a power of two leaves address codes past the last word. An enabled port
+  // that names one is fed from a field that was cut or not qualified upstream.
+  a_read_in_range :
+  assert property (@(posedge clk) (edges == 8) |-> !(re && (32'(raddr) >= DEPTH)))
+  else $error("lao_ram_1r1w %m: read of word %0d, past the last word %0d", raddr, DEPTH - 1);
+
+  a_write_in_range :
+  assert property (@(posedge clk) (edges == 8) |-> !(we && (32'(waddr) >= DEPTH)))
+  else $error("lao_ram_1r1w %m: write of word %0d, past the last word %0d", waddr, DEPTH - 1);
+
 endmodule
