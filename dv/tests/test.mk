@@ -64,3 +64,22 @@ $(foreach t,$(TOP_TESTS),$(eval $(call top_test,$(t))))
 # line, branch and covergroup data of every top test, one coverage.dat per test
 .PHONY: cover-top
 cover-top: $(addprefix cover-,$(TOP_TESTS))
+
+# START FROM RANDOM POWER-UP STATES
+# The one-engine harness of dv/tests/review.mk run once per seed, each seed drawing its own initial
+# state. The test fails if any seed fails, and lists those seeds.
+RANDOM_START_SEEDS ?= 40
+RANDOM_START_TB    := $(BUILD)/top-tb-review-one_engine/Vlao_top
+TESTS              += top-one-random-start
+
+.PHONY: test-top-one-random-start
+test-top-one-random-start: $(RANDOM_START_TB)
+	rm -rf $(BUILD)/top-one-random-start && mkdir -p $(BUILD)/top-one-random-start
+	cd $(BUILD)/top-one-random-start && failed=""; \
+	for seed in $$(seq 1 $(RANDOM_START_SEEDS)); do \
+	  timeout $(SIM_TIMEOUT) $(RANDOM_START_TB) +test=top-one-random-start +seed=$$seed \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 +engines=1 > run_$$seed.log 2>&1; \
+	  grep -q "^PASS top-one-random-start " run_$$seed.log || failed="$$failed $$seed"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL top-one-random-start, seeds:$$failed" | tee run.log; exit 1; fi; \
+	echo "PASS top-one-random-start $(RANDOM_START_SEEDS) seeds" | tee run.log
