@@ -132,9 +132,10 @@ module lao_rep_chk
   assert property (@(posedge clk) !rst_n_unit |-> !bvalid && !rvalid);
 
   // SLOT INDEX
-  // The engines select one of their three channels by the slot number of the bus.
+  // The engines select one of their three channels by the slot number of the bus. The number is
+  // not reset, so it is checked only with its valid.
   a_slot_range :
-  assert property (@(posedge clk) !rst_n || 32'(slot) < SLOTS);
+  assert property (@(posedge clk) !rst_n || !slot_valid || 32'(slot) < SLOTS);
 
   // WRITE BURST ORDER
   logic [3:0] aw_id[DEPTH];
