@@ -84,12 +84,14 @@ module lao_acq
       .count    (order_count)
   );
 
+  // A cancelled entry stays in the FIFO until it reaches the head, and by then a new request for its
+  // channel can be written in the cycle it is popped, so the table is read only for a live head.
   lao_ram_1r1w #(
       .DEPTH(TABLE_SIZE),
       .WIDTH(REQ_W)
   ) u_table (
       .clk  (clk),
-      .re   (order_pop),
+      .re   (order_pop && head_live),
       .raddr(head_chan),
       .rdata(table_rdata),
       .we   (accept),

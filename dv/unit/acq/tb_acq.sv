@@ -896,6 +896,61 @@ module tb_acq;
     end
   endtask
 
+  // CANCELLED ENTRY AT THE QUEUE HEAD
+  // A request cancelled while queued leaves its entry in the order FIFO. A new request for the same
+  // channel is driven in the cycle that entry is popped, so its table write meets the pop.
+  task automatic stale_entry_test();
+    acq_req_t a;
+    acq_req_t b;
+    acq_req_t c;
+    acq_res_t res;
+    longint   offer_now;
+    int       ack_count;
+    int       waited;
+    a = make_request(12, 40);
+    b = make_request(13, 41);
+    c = make_request(13, 43);
+    set_signal(c, 2.0, 1.2);
+    send_request(a);
+    send_request(b);
+    ack_count = acks.size();
+    send_cancel(13, 41);
+    repeat (20) @(posedge clk);
+    if (acks.size() != ack_count + 1) fail("cancel of the queued request not acknowledged");
+
+    // stopping channel 12 lets the engine pop the cancelled entry
+    repeat ($urandom_range(400, 10)) @(posedge clk);
+    send_cancel(12, 40);
+    waited = 0;
+    forever begin
+      @(negedge clk);
+      if (dut.order_pop && (dut.head_chan == CHAN_W'(13))) break;
+      waited++;
+      if (waited > 20000) begin
+        fail("cancelled entry of channel 13 never popped");
+        break;
+      end
+    end
+    if (!ctl.req_ready) fail("request port not ready at the pop of the cancelled entry");
+    captures.delete();
+
+    c.start_chip       = 14'(start_chip_for(c));
+    code_chan_expected = 13;
+    ctl.req            = c;
+    ctl.req_valid      = 1'b1;
+    @(negedge clk);
+    ctl.req_valid = 1'b0;
+    repeat (20) @(posedge clk);
+    if (acks.size() != ack_count + 2) fail("cancel of the running search not acknowledged");
+    wait_result(13, 43, res, offer_now);
+    code_chan_expected = -1;
+    check_result(c, res, offer_now, 1'b1, "request taken on the pop of a cancelled entry");
+    foreach (results[k]) begin
+      if ((results[k].chan == CHAN_W'(12)) || (results[k].tag == TAG_W'(41)))
+        fail($sformatf("result for cancelled channel %0d", results[k].chan));
+    end
+  endtask
+
   // BACKWARD WRAP OF A BIN CORRECTION
   // At 4 samples per chip every phase falls on a quarter chip. A probe search measures the span
   // from capture 0 to capture 1, and the second search trims that span to a whole number of chips
@@ -1230,6 +1285,7 @@ module tb_acq;
       "search": search_scenarios();
       "wrap": wrap_test();
       "tracker": tracker_test();
+      "stale": stale_entry_test();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 

@@ -1,14 +1,14 @@
-TESTS += acq acq-wrap acq-tracker
+TESTS += acq acq-wrap acq-tracker acq-stale
 
 ACQ_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
                $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) \
                $(ROOT)/dv/unit/acq/tb_acq.sv
 
-# The three scenarios share one Verilator build, which each runs in its own folder.
+# The scenarios share one Verilator build, which each runs in its own folder.
 ACQ_VL_DIR  := $(BUILD)/acq-vl
 ACQ_VL_DEPS := $(wildcard $(RTL_DIR)/common/* $(RTL_DIR)/acq/* $(RTL_DIR)/macros/* $(ROOT)/dv/macros/*) \
                $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) $(ROOT)/dv/unit/acq/tb_acq.sv
-$(foreach t,acq acq-wrap acq-tracker,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
+$(foreach t,acq acq-wrap acq-tracker acq-stale,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
 
 $(ACQ_VL_DIR)/Vtb_acq: $(ACQ_VL_DEPS)
 	rm -rf $(ACQ_VL_DIR)
@@ -40,3 +40,9 @@ test-acq-wrap: $(ACQ_VL_DIR)/Vtb_acq
 
 test-acq-tracker: $(ACQ_VL_DIR)/Vtb_acq
 	$(call acq_test,acq-tracker,tracker)
+
+# A new request for a channel taken in the cycle that the cancelled entry of its earlier request
+# leaves the order FIFO.
+.PHONY: test-acq-stale
+test-acq-stale: $(ACQ_VL_DIR)/Vtb_acq
+	$(call acq_test,acq-stale,stale)
