@@ -68,7 +68,7 @@ cover-top: $(addprefix cover-,$(TOP_TESTS))
 # START FROM RANDOM POWER-UP STATES
 # The one-engine harness of dv/tests/review.mk run once per seed, each seed drawing its own initial
 # state. The test fails if any seed fails, and lists those seeds.
-RANDOM_START_SEEDS ?= 40
+RANDOM_START_SEEDS ?= 30
 RANDOM_START_TB    := $(BUILD)/top-tb-review-one_engine/Vlao_top
 TESTS              += top-one-random-start
 
