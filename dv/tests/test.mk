@@ -78,7 +78,7 @@ test-top-one-random-start: $(RANDOM_START_TB)
 	cd $(BUILD)/top-one-random-start && failed=""; \
 	for seed in $$(seq 1 $(RANDOM_START_SEEDS)); do \
 	  timeout $(SIM_TIMEOUT) $(RANDOM_START_TB) +test=top-one-random-start +seed=$$seed \
-	    +verilator+seed+$$seed +verilator+rand+reset+2 +engines=1 > run_$$seed.log 2>&1; \
+	    +verilator+seed+$$seed +verilator+rand+reset+2 +engines=1 > run_$$seed.log 2>&1 || true; \
 	  grep -q "^PASS top-one-random-start " run_$$seed.log || failed="$$failed $$seed"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "FAIL top-one-random-start, seeds:$$failed" | tee run.log; exit 1; fi; \
