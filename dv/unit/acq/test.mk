@@ -1,4 +1,4 @@
-TESTS += acq acq-wrap acq-tracker acq-abort
+TESTS += acq acq-wrap acq-tracker acq-abort acq-stale
 
 ACQ_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
                $(SIM_MACROS) $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) \
@@ -8,7 +8,7 @@ ACQ_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/acq/acq.f \
 ACQ_VL_DIR  := $(BUILD)/acq-vl
 ACQ_VL_DEPS := $(wildcard $(RTL_DIR)/common/* $(RTL_DIR)/acq/* $(RTL_DIR)/macros/* $(ROOT)/dv/macros/*) \
                $(ROOT)/dv/bind/lao_acq_chk.sv $(ROOT)/dv/bind/lao_acq_bind.sv $(DV_RAM_BIND) $(ROOT)/dv/unit/acq/tb_acq.sv
-$(foreach t,acq acq-wrap acq-tracker acq-abort,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
+$(foreach t,acq acq-wrap acq-tracker acq-abort acq-stale,$(eval TEST_NEEDS_$(t) := $(ACQ_VL_DIR)/Vtb_acq))
 
 $(ACQ_VL_DIR)/Vtb_acq: $(ACQ_VL_DEPS)
 	rm -rf $(ACQ_VL_DIR)
@@ -44,3 +44,9 @@ test-acq-tracker: $(ACQ_VL_DIR)/Vtb_acq
 
 test-acq-abort: $(ACQ_VL_DIR)/Vtb_acq
 	$(call acq_test,acq-abort,abort)
+
+# A new request for a channel taken in the cycle that the cancelled entry of its earlier request
+# leaves the order FIFO.
+.PHONY: test-acq-stale
+test-acq-stale: $(ACQ_VL_DIR)/Vtb_acq
+	$(call acq_test,acq-stale,stale)
