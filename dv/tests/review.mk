@@ -4,6 +4,7 @@ REVIEW_TESTS := top-review-side-narrow top-review-align top-review-sync top-revi
                 top-review-cancel top-review-slew
 REVIEW_TESTS += top-review-handoff-late top-review-cmd-strobe
 REVIEW_TESTS += top-review-tload-acq top-review-tload-start
+REVIEW_TESTS += top-review-acq-abort
 TESTS += $(REVIEW_TESTS)
 
 # These tests are built into the top harness of dv/tests/test.mk and run like its tests. The
