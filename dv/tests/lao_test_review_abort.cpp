@@ -232,8 +232,9 @@ LAO_TEST(review_acq_abort, "top-review-acq-abort") {
   // Each trial runs from a fresh reset. Channel 3 is released once judged, which ends its search and
   // lets the new acquire on channel 1 take its range error.
   for (unsigned gap : kGaps) {
-    std::string failed;
+    std::string failed, erred;
     for (unsigned delay = 0; delay <= kLastDelay; ++delay) {
+      const unsigned errors = bench.errors();
       const unsigned before = bench.acq.compared();
       const unsigned mismatches = bench.acq.mismatches();
       setup(bench);
@@ -252,9 +253,11 @@ LAO_TEST(review_acq_abort, "top-review-acq-abort") {
       bench.check(bench.acq.compared() == before + expected && bench.acq.mismatches() == mismatches,
                   "gap %u, delay %u: %u acquisition records compared with the model, %u mismatches", gap, delay,
                   bench.acq.compared() - before, bench.acq.mismatches() - mismatches);
+      if (bench.errors() != errors) erred += " " + std::to_string(delay);
     }
     bench.note("gap %u, release delays 0 to %u with channel 3 not searching:%s", gap, kLastDelay,
                failed.empty() ? " none" : failed.c_str());
+    bench.note("gap %u, release delays with any failed check:%s", gap, erred.empty() ? " none" : erred.c_str());
   }
 }
 
