@@ -255,6 +255,7 @@ void Model::apply_scheduled() {
 
 void Model::do_release(int chan) {
   Channel& ch = channels_.at(chan);
+  set_wipe_flag(chan, ch, false);
   ch.running = false;
   ch.integrating = false;
   ch.armed = false;
@@ -377,6 +378,7 @@ void Model::emit_dump(int chan, Channel& ch) {
     dump.tap_q[t] = tap_present(t) ? ch.acc_q[t] : 0;
   }
   dumps_.push_back(dump);
+  if (dump.sec_wipe) set_wipe_flag(chan, ch, true);
 }
 
 void Model::accumulate(Channel& ch, int xi, int xq) {
@@ -423,7 +425,22 @@ void Model::latch(int chan, const Channel& ch) {
   m.epochs = ch.phase.epochs;
   for (int k = 0; k < 4; ++k) m.sec_idx[k] = ch.phase.sec[k];
   m.sec_wipe = ch.sec_wipe;
+  m.wipe_flag = ch.wipe_flag;
+  m.wipe_settled = ordinal_ - ch.wipe_flag_sample >= kWipeFlagLag;
   meas_.push_back(m);
+  meas_samples_.push_back(ordinal_);
+}
+
+// Control's secondary-wipe flag follows the commit notice of a start and the dumps of the channel.
+// Records latched shortly before a change may show either value.
+void Model::set_wipe_flag(int chan, Channel& ch, bool on) {
+  if (ch.wipe_flag == on) return;
+  ch.wipe_flag = on;
+  ch.wipe_flag_sample = ordinal_;
+  for (size_t n = meas_.size(); n-- > 0;) {
+    if (ordinal_ - meas_samples_[n] >= kWipeFlagLag) break;
+    if (meas_[n].chan == chan) meas_[n].wipe_settled = false;
+  }
 }
 
 void Model::advance(Channel& ch) {
@@ -464,6 +481,7 @@ void Model::process(int chan, Channel& ch, int xi, int xq, bool meas, bool time_
     ch.epoch = false;
     ch.sync_wait = s.sync_en && !s.sec_valid;
     ch.sec_wipe = s.sec_valid;
+    set_wipe_flag(chan, ch, s.sec_valid);
     ch.n_force = ch.sync_wait ? 1 : s.n_int;
     ch.n_target = ch.n_force;
     ch.pending = PENDING_NONE;
@@ -542,6 +560,7 @@ std::vector<Dump> Model::take_dumps() {
 std::vector<Meas> Model::take_meas() {
   std::vector<Meas> out;
   out.swap(meas_);
+  meas_samples_.clear();
   return out;
 }
 

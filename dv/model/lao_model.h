@@ -78,7 +78,9 @@ struct Meas {
   uint32_t code_rate;
   uint32_t epochs;
   uint8_t sec_idx[4];
-  bool sec_wipe;
+  bool sec_wipe;                     // wipe of the NCO unit on the sample
+  bool wipe_flag;                    // w6 [20], control's flag with every dump taken on its boundary
+  bool wipe_settled;                 // the flag does not change within kWipeFlagLag of the sample
 };
 
 // Loop processor output for one dump
@@ -217,6 +219,9 @@ class Model {
   uint8_t generation(int chan) const { return channels_.at(chan).gen; }
   bool running(int chan) const { return channels_.at(chan).running; }
   bool sec_wipe(int chan) const { return channels_.at(chan).sec_wipe; }
+  bool wipe_flag(int chan) const { return channels_.at(chan).wipe_flag; }
+  int32_t carr_freq(int chan) const { return channels_.at(chan).carr_freq; }
+  uint32_t code_rate(int chan) const { return channels_.at(chan).code_rate; }
 
  private:
   enum PendingKind { PENDING_NONE, PENDING_MODE, PENDING_RETUNE };
@@ -248,6 +253,8 @@ class Model {
     uint32_t n_target = 1;
     bool sync_wait = false;
     bool sec_wipe = false;
+    bool wipe_flag = false;          // STATE [16]
+    uint64_t wipe_flag_sample = 0;   // sample of its last change
     bool first = false;
 
     int32_t acc_i[NUM_TAPS] = {};
@@ -280,6 +287,7 @@ class Model {
   void apply_update(Channel& ch, const Update& update);
   void take_settings(Channel& ch, const ChannelSettings& s);
   void latch(int chan, const Channel& ch);
+  void set_wipe_flag(int chan, Channel& ch, bool on);
   void advance(Channel& ch);
 
   bool data_taps_;
@@ -296,6 +304,12 @@ class Model {
   uint32_t meas_count_ = 0;
   static constexpr uint32_t kMeasHoldoff = 1024;   // samples from one measurement to the next
   uint32_t meas_gap_ = kMeasHoldoff;
+
+  // Control writes a measurement record within the holdoff of its sample, and is taken to see a
+  // dump within as many samples of its boundary, so a wipe flag change closer than that to a
+  // measurement sample may or may not show in the record.
+  static constexpr uint64_t kWipeFlagLag = kMeasHoldoff;
+  std::vector<uint64_t> meas_samples_;
 
   std::vector<Dump> dumps_;
   std::vector<Meas> meas_;

@@ -153,15 +153,17 @@ inline unsigned compare_meas(tb::Bench& bench, unsigned chan, const std::vector<
                 record.carr_cycles == static_cast<uint32_t>(model.carr_cycles) &&
                 record.frac == model.frac && record.chip == model.chip &&
                 record.carr_freq == model.carr_freq && record.code_rate == model.code_rate &&
-                record.epochs == model.epochs && record.sec_wipe == model.sec_wipe;
+                record.epochs == model.epochs &&
+                (record.sec_wipe == model.wipe_flag || !model.wipe_settled);
     for (unsigned k = 0; k < 4; ++k) same = same && record.sec[k] == model.sec_idx[k];
     bench.check(same,
                 "channel %u measurement %zu: gen %u/%u time %llu/%llu phase %u/%u cycles %u/%d "
-                "chip %u/%u frac %u/%u epochs %u/%u (record/model)",
+                "chip %u/%u frac %u/%u epochs %u/%u wipe %u/%u%s (record/model)",
                 chan, n, record.header.gen, model.gen, static_cast<unsigned long long>(record.time),
                 static_cast<unsigned long long>(model.time), record.carr_phase, model.carr_phase,
                 record.carr_cycles, model.carr_cycles, record.chip, model.chip, record.frac,
-                model.frac, record.epochs, model.epochs);
+                model.frac, record.epochs, model.epochs, record.sec_wipe, model.wipe_flag,
+                model.wipe_settled ? "" : " either");
   }
   return static_cast<unsigned>(count);
 }
