@@ -508,6 +508,7 @@ void Model::process(int chan, Channel& ch, int xi, int xq, bool meas, bool time_
       bool is_retune = ch.pending == PENDING_RETUNE;
       const ChannelSettings& s = ch.pending_settings;
       take_settings(ch, s);
+      ch.cfg.sec_valid = ch.sec_wipe;
       if (is_retune) {
         ch.carr_freq = s.carr_freq;
         ch.code_rate = s.code_rate;
