@@ -19,7 +19,9 @@ Loop settings
 The loop settings of a channel are committed with its command and read by the loop processor with
 every dump. Besides ``LOOP0`` to ``LOOP7`` they contain the mode, ``N_EXT``, ``SYNC_EN``,
 ``DATA_EN``, the secondary-phase-supplied flag, ``OFF_FB``, ``OFF_SB``, ``SC_RATIO`` and the four
-secondary lengths LS[k].
+secondary lengths LS[k]. A retune or mode change sets the flag only while the channel's secondary
+wipe is on (``STATE`` [16]), so a channel still waiting for its secondary sync keeps searching in the
+new generation.
 
 .. list-table:: Loop registers
    :header-rows: 1
