@@ -556,6 +556,33 @@ the interface specification.
    * - ``top-review-rates-20``
      - A search at 20 Msps without a halfband stage detects and hands off bit-exact with the model,
        now that the rate check allows one decimated sample per chip.
+   * - ``top-review-acq-abort``
+     - Acquires queued on channels 0 to 3 with the stream paused, a release of channel 0, a new
+       acquire on channel 1 and a release of channel 2, as in the abort case of the design. The
+       release of channel 2 is swept from 0 to 160 cycles after the acquire, with 50 and with 30
+       cycles before it, each trial from reset. The queued search must read ACQUIRING with no
+       range error and no rejected completion, and both records must match the acquisition model.
+   * - ``top-review-wipe-meas``
+     - One-engine build, track-E5a with ``SYNC_EN`` and no secondary phase. ``STATE`` [16] and the
+       measurement record's w6 [20] must read 0 from the sync report until the first dump that
+       carries the wipe has reached control, and 1 after it. Every dump, measurement and event is
+       compared with the models.
+   * - ``top-review-wipe-retune``
+     - The same channel is retuned to its own rates between the sync report and the boundary of
+       the sync update, so the commit drops the update. ``STATE`` [16] must stay 0, the new
+       generation must sync again within 5 dumps and then turn the wipe on, bit-exact with the
+       models.
+   * - ``top-regs-reserved``
+     - Every writable channel word of channels 0, 12 and 23 and every read-write global word gets
+       all ones, all zeros, each bit alone and each bit cleared alone, then byte strobes one at a
+       time. Each read must equal a field table typed from this specification, reserved bits read
+       0, reset values hold, and no other word or channel changes. ``CMD``, ``CTRL`` and the
+       receiver time are left to their own tests.
+   * - ``top-one-random-start``
+     - One-engine build from 30 random power-up states (``RANDOM_START_SEEDS``). Each seed starts
+       a track-joint on every channel and an acquisition with handoff, with every bound checker on,
+       among them the rule that no RAM word is read in the cycle it is written and that every
+       enabled RAM address lies below the depth.
 
 The acceptance tests also check the C/N0, state and mode of every measurement record against the
 loop model's reports and the mode commanded for each generation.
@@ -691,7 +718,7 @@ Directed scenarios
 The scenarios reuse the harness of their unit test (bus drivers, behavioural neighbours and the
 reference model) and add their own sequence.
 
-``tb_ctl.sv`` has eight. The receiver time starts 512 samples before a carry into its upper word.
+``tb_ctl.sv`` has nine. The receiver time starts 512 samples before a carry into its upper word.
 
 * ``time-capture``: ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the
   ``TIME_LO`` read, also across the carry into the upper word, and ``TIME_HI`` must not move between
@@ -715,8 +742,12 @@ reference model) and add their own sequence.
 * ``tload-start``: the time-load report is swept across the span from a start's check to its NCO
   request on a channel of each slot. A start overtaken by the load must fail with reason 7 and
   send no request. The slot 0 case of a load in the request's own cycle fails (known issues).
+* ``sec-wipe``: a sync report alone must leave ``STATE`` [16] and the measurement's w6 [20] at 0
+  until a dump of the channel's generation carries the wipe. A retune or mode change that drops the
+  sync update must keep the flag at 0 and stage its loop settings with no secondary phase supplied.
+  Stale-generation dumps, releases, restarts and a start with the phase supplied are checked too.
 
-``tb_acq.sv`` has three besides the search of ``test-acq``.
+``tb_acq.sv`` has four besides the search of ``test-acq``.
 
 * ``wrap``: a bin correction wraps backwards across the start of the code, where the secondary index
   must step down. The request runs at exactly 4 samples per chip, a probe search measures the span
@@ -731,6 +762,9 @@ reference model) and add their own sequence.
   pass its range checks, make exactly its own code reads and match the model bit for bit, and the
   cancelled one must give no result. At least three of the cancels fall in a cycle that issues a
   multiply.
+* ``stale`` (``test-acq-stale``): a request cancelled while queued leaves its entry in the order
+  FIFO, and a new request for the same channel is written in the cycle that entry is popped. The
+  new search must run and match the model.
 
 The search of ``test-acq`` also runs a detecting search at the code rate of a 20 Msps input without
 a halfband stage, and bit-exact searches at the highest legal rates with no stage and with two
