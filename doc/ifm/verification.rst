@@ -43,6 +43,11 @@ Checks and where they run
        commands, the duty limit, saturation, overrun, strobes and resets, in the default and the
        smallest build
      - bit-exact model and the interface specification
+   * - ``test-ifm-top-regs-reserved``, ``test-ifm-top-min-regs-reserved``
+     - every writable word with all ones, all zeros, each bit alone and each bit cleared alone,
+       then byte strobes one at a time; reserved bits read 0, reset values hold and no other word
+       changes
+     - field tables typed from the interface specification
    * - bound checkers (``dv/ifm/bind``)
      - one output per input in order, the mark on the right sample, blanked samples zero, the
        engaged stages a prefix, the zero inside the unit circle, in the unit and top-level tests
