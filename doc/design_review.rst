@@ -255,3 +255,62 @@ documents only. Each row still open in this release is also a known issue in the
      - No user may issue that read. A bound assertion on every wrapper instance checks it in every
        simulation.
      - the checker ``a_read_during_write`` in every test, ``test-ram``
+
+Review at the ports
+-------------------
+
+After release 1.0 the block was checked again at its ports against the interface specification and
+the arithmetic, loop and acquisition notes. These faults were found and fixed, and each fix was laid
+out again with the blocks it touches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A search cancelled in the cycle in which it issues a range-check multiply leaves the product
+       in the six-stage multiplier. The next search takes it as its own first product, every later
+       product comes one multiply late, and a legal queued acquire is rejected as out of range.
+     - high
+     - Fixed. The multiplier drops every product in flight while the search is in its abort state,
+       which lasts at least one cycle and issues nothing. The other pipelines of the engine were
+       checked for the same case. The request table is now read only for a live queue head,
+       because a cancelled entry could be popped in the cycle in which a new request for its
+       channel wrote the same word.
+     - ``test-acq-abort`` (a cancel at every cycle of the range checks and code reads),
+       ``test-acq-stale``, ``test-top-review-acq-abort``, the acquisition checker's
+       ``a_product_of_own_search``
+   * - ``STATE`` [16] and the measurement record's secondary-wipe bit turn on at the sync report,
+       before the update applies, and stay on when a commit on the same boundary drops the update.
+       The retune then stages its loop settings with the secondary phase marked as supplied, so the
+       channel never syncs again.
+     - high
+     - Fixed. Control sets the flag from the first dump of the channel's generation that carries
+       the wipe, or from the commit of a start with the phase supplied, and a retune or mode change
+       marks the phase as supplied only while the flag is set (interface specification, ``STATE``;
+       Loop processor arithmetic, Loop settings).
+     - ``test-ctl-sec-wipe``, ``test-top-review-wipe-meas``, ``test-top-review-wipe-retune``, three
+       assertions in the control checker
+   * - In the one-engine build the loop-settings RAM is read in every cycle at the channel number of
+       the loop queue head, valid or not. A power-up number above the build's channels truncates
+       onto the word that the evaluator writes in the same cycle.
+     - medium
+     - Fixed. The RAM is read only for a channel of the build. Every other RAM user was checked for
+       an unqualified or truncated address, and the request table of the acquisition engine was
+       mended (row above).
+     - ``test-top-one-random-start`` (30 power-up states), the RAM checker's
+       ``a_read_during_write``, ``a_read_in_range`` and ``a_write_in_range``
+   * - ``ST_ACQ_SEARCH`` stores its reserved bits 19:18.
+     - low
+     - Fixed in the writable mask of the word.
+     - ``test-top-regs-reserved`` (every writable word against field tables from the
+       specification)
+   * - The front end's constraints left ``rst_n`` untimed, and its layout read the tracking block's
+       constraints.
+     - low
+     - The false path is removed, so every port of the front end is timed with its minimum and
+       maximum delays, and each block's synthesis and layout read the constraints of its own IP.
+     - ``make pnr-ifm``, ``make pnr-ifm_min``
