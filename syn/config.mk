@@ -31,9 +31,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     ?= 0.55
 
 # Hold repair aims 10 ps past zero. Paths of the loop unit lost up to 14 ps at the fast corner
-# between the repair estimate and the extracted parasitics, alone and inside the reduced build, so
-# the repair of both blocks aims 25 ps past zero.
-ifneq ($(filter trk reduced,$(PNR_NAME)),)
+# between the repair estimate and the extracted parasitics, alone and inside the reduced build, and
+# the data pins of the acquisition grid macros lost up to 17 ps, so the repair of these blocks aims
+# 25 ps past zero.
+ifneq ($(filter trk reduced acq,$(PNR_NAME)),)
 export HOLD_SLACK_MARGIN ?= 25
 endif
 export HOLD_SLACK_MARGIN ?= 10
