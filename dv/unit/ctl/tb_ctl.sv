@@ -261,8 +261,11 @@ module tb;
   endtask
 
   // RECORD STREAM SINK
+  // A record is listed in rx_start only once its last word is in. A search that polls the
+  // stream would otherwise read the body of a record whose header alone has arrived.
   logic [63:0] rx_words           [$];
   int          rx_start           [$];
+  int          rx_open_start = 0;  // first word of the record being received
   int          rx_expect_len = 0;
   int          rx_in_record = 0;
   logic [31:0] rx_next_seq = 0;
@@ -275,7 +278,7 @@ module tb;
       rx_in_record = 0;
     end else if (axis.tvalid && axis.tready) begin
       if (rx_in_record == 0) begin
-        rx_start.push_back(rx_words.size());
+        rx_open_start = rx_words.size();
         rx_expect_len = int'(axis.tdata[55:48]);
         `CHECK(axis.tdata[31:0] == rx_next_seq, $sformatf("record sequence %0d, expected %0d",
                                                           axis.tdata[31:0], rx_next_seq))
@@ -285,7 +288,10 @@ module tb;
       rx_in_record++;
       `CHECK(axis.tlast == (rx_in_record == rx_expect_len),
              $sformatf("tlast %0d on word %0d of %0d", axis.tlast, rx_in_record, rx_expect_len))
-      if (axis.tlast) rx_in_record = 0;
+      if (axis.tlast) begin
+        rx_start.push_back(rx_open_start);
+        rx_in_record = 0;
+      end
     end
     #1;
     axis.tready = hold_stream ? 1'b0 : 1'($urandom_range(0, 3) != 0);
