@@ -1503,7 +1503,11 @@ module tb;
            $sformatf("LAST_STATUS 0x%0h", v))
 
     // a queued command takes the code memory away from the loader
+    // The write response is taken at once, because a late one can come after the lone release has
+    // already completed and opened the gate again.
+    fast_bus = 1;
     command(c, OP_RELEASE, tag[0]);
+    fast_bus = 0;
     @(posedge clk);
     `CHECK(!code_ctl.code_idle[c], "code_idle high with a command queued")
     expect_cpl(c, tag[0], OP_RELEASE, CPL_DONE, RSN_NONE);
