@@ -78,9 +78,11 @@ acquisition engine hands code phase and Doppler to a channel. The reference flow
 
 ## Release
 
-This is release 1.0 of the block. It ships the five builds below with every feature above. The
-measured results give each figure with the make target that measured it, and the known issues say
-which targets are missed or were not run, and why.
+This is release 1.0 of the block. It ships the five builds below with every feature above. This
+revision also mends the faults found at the ports after the release (`doc/design_review.rst`,
+Review at the ports), and the acquisition, control and reduced blocks were laid out again on it.
+The measured results give each figure with the make target that measured it, and the known issues
+say which targets are missed or were not run, and why.
 
 ## Shipped builds
 
@@ -147,7 +149,7 @@ otherwise.
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; at release length (5 steps of 4 ms) 1 of 50 batches ended, detected with the signal and not without it, bit-exact (Known issues) | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
 | synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
-| gate level | the synthesized intake and reduced-build (177,501 cells) netlists leave reset from X with every control output known and pass their register test | `make gate-sim` |
+| gate level | the synthesized intake and reduced-build (180,382 cells) netlists leave reset from X with every control output known and pass their register test; the reduced build was run again on this revision, the intake netlist, whose RTL is unchanged, was not | `make gate-sim` |
 
 ### Synthesis and layout
 
@@ -163,10 +165,10 @@ second the synthesis tool's estimate of the layout.
 | rep | +116.9 ps | +59.0 ps | 197,578 | 39,848 | 24 |
 | corr | +51.2 ps | +24.0 ps | 230,614 | 60,455 | 0 |
 | trk | +190.0 ps | +185.0 ps | 56,910 | 16,169 | 59 |
-| acq | +23.8 ps | +65.0 ps | 113,702 | 24,579 | 34 |
-| ctl | -234.2 ps | +4.0 ps | 159,005 | 32,962 | 34 |
-| default build | -150.7 ps | +9.0 ps | 911,456 | 218,827 | 150 |
-| reduced build | +75.4 ps | +12.0 ps | 177,501 | 49,109 | 86 |
+| acq | +31.9 ps | +47.0 ps | 113,686 | 24,579 | 34 |
+| ctl | -346.8 ps | +14.0 ps | 159,497 | 33,256 | 34 |
+| default build | -370.2 ps | +6.0 ps | 915,954 | 219,247 | 151 |
+| reduced build | +36.6 ps | +31.0 ps | 180,382 | 49,292 | 87 |
 
 Layout runs at both corners (slow and fast). The NCO, replica, correlator, loop and control blocks
 are built with one engine, the acquisition engine at full size, `cmdq` is the command queue of
@@ -179,21 +181,22 @@ netlists of each block are proved equal to the RTL.
 | nco | +712.9 ps / +2.8 ps | +1184.0 ps / +9.1 ps | 0 | 0 | 73,064 | proved | proved |
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
 | trk | +421.1 ps / +55.5 ps | +1055.0 ps / +16.3 ps | 0 | 0 | 246,629 | proved | proved |
-| acq | +392.0 ps / +53.3 ps | +832.3 ps / +7.2 ps | 0 | 0 | 669,724 | proved | proved |
-| ctl | +405.2 ps / +25.0 ps | +920.0 ps / +8.0 ps | 0 | 0 | 173,387 | proved | proved |
+| acq | +502.7 ps / +45.8 ps | +894.9 ps / +4.7 ps | 0 | 0 | 682,114 | proved | proved |
+| ctl | +298.0 ps / +22.2 ps | +861.7 ps / +6.6 ps | 0 | 0 | 174,053 | proved | proved |
 | cmdq | +896.6 ps / +26.2 ps | +1217.7 ps / +9.1 ps | 0 | 0 | 18,844 | proved | proved |
-| reduced | +527.1 ps / +41.2 ps | +924.6 ps / -2.9 ps | 0 | 0 | 623,867 | proved | proved |
+| reduced | +438.8 ps / +67.1 ps | +876.2 ps / +15.5 ps | 0 | 0 | 648,252 | proved | proved |
 
-Every figure of these two tables is of the final RTL of this release, from `make figures`.
-The replica block has no layout on this RTL, and the reduced build misses hold at the fast
-corner by 2.9 ps (see the known issues).
+Every figure of these two tables is of the final RTL of this revision, from `make figures`. The
+rows of ctl, acq, the default and the reduced build were measured again on it, and the other rows
+are of units whose RTL did not change. The replica block has no layout on this RTL (see the known
+issues).
 
 ## Known issues
 
 The checks below fail, were not run, or hold only in part. Failing checks that still run in CI are
 also listed in `dv/known_issues.txt`, which keeps them from failing the run while printing them.
 Release 1.0 is declared with these misses, each with its best figure and reason. No data corruption
-or hang is known in the RTL.
+or hang is known in the RTL since the faults of the review at the ports were mended.
 
 - `make accept-full` has not been run as a whole, so the wall clock of `make accept-full
   ACCEPT_JOBS=8` (at most 3 hours on a free 8-core machine) is not measured. Its parts ran one by
@@ -217,28 +220,24 @@ or hang is known in the RTL.
   MODEL_JOBS=3`) had not finished either. After about 900 of its 1,000 pairs it counted 876
   detections (97.3 %) and 1 false detection (0.1 %).
 - Synthesis misses the clock in two runs of the final RTL, and the 100 ps margin that the spread
-  of runs calls for was not reached. Control at full size misses by 234.2 ps (`make synth-units`)
-  and the default build by 150.7 ps (`make synth`) with ideal clocks, both from the evaluator's
+  of runs calls for was not reached. Control at full size misses by 346.8 ps (`make synth-units`)
+  and the default build by 370.2 ps (`make synth`) with ideal clocks, both from the evaluator's
   channel contexts through the command queue pick to the read address of the queue's register
   files. That net drives the address pins of twelve macros from one gate, and its slope before
-  buffering makes most of the miss (the layout estimate gives +4 ps and +9 ps). It became longer
-  when the queue moved from six 128 x 64 register files to twelve 64 x 64 ones. Control at one
-  engine misses by 251.8 ps from the input `nco.tload_issued` into the channel contexts with the
-  1,100 ps input budget, and its layout meets setup by 405.2 ps. The acquisition engine
-  (+23.8 ps), the correlator (+51.2 ps) and the reduced build (+75.4 ps) meet the clock by less
-  than 100 ps. No path was pipelined or restructured in this change, so the loop divider, the
-  channel contexts and the evaluator paths into the interrupt status remain as they were. A run of
-  the reduced build one revision earlier missed by 23.7 ps on the loop multiplier input, where this
-  one meets by 75.4 ps, which shows the spread.
+  buffering makes most of the miss (the layout estimate gives +14 ps and +6 ps). It became longer
+  when the queue moved from six 128 x 64 register files to twelve 64 x 64 ones. On release 1.0
+  the same paths missed by 234.2 ps and 150.7 ps. The mends of this revision do not lie on them,
+  and runs of the same RTL have moved by 100 to 200 ps. Control at one engine meets by 18.5 ps
+  (`make synth-ctl`), and its layout meets setup by 298.0 ps. The acquisition engine (+31.9 ps),
+  the correlator (+51.2 ps) and the reduced build (+36.6 ps) meet the clock by less than 100 ps.
+  No path was pipelined or restructured, so the loop divider, the channel contexts and the
+  evaluator paths into the interrupt status remain as they were.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, nco, corr, trk, acq, ctl and cmdq (table above). The other blocks:
-  - The reduced build routes with no violation and meets setup at both corners and hold at the slow
-    one, but misses hold at the fast corner by 2.9 ps on one endpoint, a loop state bit of the
-    loop unit (`u_trk.u_core.st[1582]` from `u_trk.u_core.u_ops.mag[271]`). Hold repair aims
-    10 ps past zero, and this path lost 12.9 ps between the repair estimate and the extracted
-    parasitics, as paths of the loop unit did when it was laid out alone (for which the repair
-    aims 25 ps past zero). Only one attempt was run on this RTL, so the larger margin was not
-    tried for the reduced build.
+  intake, nco, corr, trk, acq, ctl, cmdq and the reduced build (table above). The other blocks:
+  - The first acquisition layout of this revision missed hold at the fast corner by 6.5 ps on two
+    data pins of the search grid macros, with the hold repair aimed 10 ps past zero. The second,
+    with the repair aimed 25 ps past zero as for the loop unit and the reduced build, closed and
+    is the figure in the table.
   - The loop unit's first layout on this RTL failed at global routing, where 1,406 nets crossed
     into the corner beside its 18 queue register files, which has 1,470 tracks. The second
     attempt, at 30 % utilization, closed and is the figure in the table.
@@ -374,7 +373,7 @@ The block's checks run in the same make targets as the tracking block's (`make l
 | `make ifm-top-seeds` | every top test of both builds on seeds 1 to 8 |
 | `make soak-ifm-blank` | the blanker unit test on eight seeds of a million samples in both builds |
 | `make accept-ifm-full` | the acceptance cases at release length (8 seeds of 100 ms after convergence), `ACCEPT_JOBS` processes side by side |
-| `make synth-ifm`, `make synth-ifm_min` | synthesis of a build at the ASAP7 slow corner with the tracking block's clock |
+| `make synth-ifm`, `make synth-ifm_min` | synthesis of a build at the ASAP7 slow corner with the tracking block's clock and the front end's own constraints (`syn/lao_ifm_top.sdc`), which its layout reads too |
 | `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` | layout of a build at both corners, and equivalence of its netlists with the RTL |
 | `make gate-sim-ifm`, `make gate-sim-ifm_min` | the synthesized netlist started from X in the simulator |
 
@@ -398,17 +397,18 @@ The block's checks run in the same make targets as the tracking block's (`make l
 | design against float model | within 0.14 dB in all 28 release-length runs (target 0.5 dB), every run bit-exact against the fixed-point model | `make accept-ifm-full` |
 | shortened acceptance cases | none 0.00 dB, CW 0.44 dB (engaged at 16,401 samples), two CWs 1.54 dB, DME 0.55 dB, CW and DME 0.84 dB, one seed each, each within 0.5 dB of the float model and bit-exact | `make test-ifm-accept-*` |
 | chained with the tracking block | one-engine build behind the front end with a CW at J/N 30 dB: the channel locks once and holds within 0.019 chip and 12 Hz over the last half of the run (shortened) | `make test-ifm-chain` |
-| synthesis, default build | on the revision before the last register file change: 89,122 cells, 15,917 registers, no macro; worst slack -276.2 ps with ideal clocks, in the notch stage, +2 ps by the synthesis tool's layout estimate | `make synth-ifm` |
-| layout, default build | on the same revision: setup +333.0 ps and hold +36.7 ps (slow), hold +5.5 ps (fast), no router DRC or unrouted net; synthesized and routed netlists proved equal | `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` |
-| synthesis and layout, ifm_min | 27,425 cells, 4,866 registers, -201.9 ps with ideal clocks; layout setup +400.2 ps, hold +32.3 ps (slow) and +8.1 ps (fast), no DRC, on the netlist before the last notch timing change | `make synth-ifm_min`, `make pnr-ifm_min` |
-| gate level | on the same revision, both synthesized netlists leave reset from X with every control output known, the first `LOOKAHEAD` outputs zero and unmarked, one output per sample and every mark out | `make gate-sim-ifm`, `make gate-sim-ifm_min` |
+| synthesis, default build | 88,847 cells, 15,917 registers, no macro; worst slack -247.0 ps with ideal clocks, in the notch stage, +119 ps by the synthesis tool's layout estimate | `make synth-ifm` |
+| layout, default build | setup +435.8 ps and hold +44.2 ps (slow), setup +1280.2 ps and hold +7.5 ps (fast), no router DRC or unrouted net; synthesized and routed netlists proved equal | `make pnr-ifm`, `make equiv-synth-ifm`, `make equiv-pnr-ifm` |
+| synthesis and layout, ifm_min | 27,499 cells, 4,866 registers, -177.9 ps with ideal clocks (+1 ps by the layout estimate); layout setup +395.3 ps and hold +18.5 ps (slow), setup +1246.5 ps and hold +7.3 ps (fast), no router DRC or unrouted net; both netlists proved equal | `make synth-ifm_min`, `make pnr-ifm_min`, `make equiv-synth-ifm_min`, `make equiv-pnr-ifm_min` |
+| gate level | both synthesized netlists leave reset from X with every control output known, the first `LOOKAHEAD` outputs zero and unmarked, one output per sample and every mark out | `make gate-sim-ifm`, `make gate-sim-ifm_min` |
 
 ## Known issues
 
-- Synthesis of the default build misses the clock by 276.2 ps with ideal clocks and unbuffered
-  wires, all of it in stage 4 of the notch stage (the pick of the filter output into the stage's
-  output register). The layout of the same build meets setup by 333.0 ps at the slow corner, and
-  the synthesis tool's layout estimate gives +2 ps. Two restructurings of that stage did not improve
+- Synthesis of the default build misses the clock by 247.0 ps with ideal clocks and unbuffered
+  wires, all of it in the notch stages (stage 4 of a notch stage, from its filter state or product
+  into the output register and the next stage's input).
+  The layout of the same build meets setup by 435.8 ps at the slow corner, and the synthesis
+  tool's layout estimate gives +119 ps. The smallest build misses by 177.9 ps in the same way. Two restructurings of that stage did not improve
   the ideal-clock figure, and the path was not pipelined further.
 - `make accept-ifm-full` fails. 28 of its 40 runs were made (all seeds of the clean and one-CW cases
   and seeds 1 to 4 of the other three), and 12 were not run for lack of time. In every CW and DME
