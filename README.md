@@ -298,6 +298,24 @@ or hang is known in the RTL since the faults of the review at the ports were men
   handoff phase without meaning.
 - The step from the loop CORDIC's magnitude outputs to the discriminator's inputs in the `trk-001`
   argument is checked in simulation by assertions, not proved.
+- After a secondary sync, `STATE` [16] and the measurement record's w6 [20] read 1 only once the
+  first dump that carries the wipe has reached control, one integration after the boundary on
+  which the sync update applied, because the NCO unit sends control no notice of an applied sync
+  update. A measurement sample inside that integration shows the adjusted secondary indices with
+  w6 [20] at 0. The model lets a measurement within 1,024 samples of a change of the flag show
+  either value, and that window is a choice of the testbench, not a bound of the specification.
+- The register test (`test-top-regs-reserved`) found these points that the interface
+  specification leaves open. The RTL and the test agree on each, and the specification was not
+  changed. The `ST_FLAGS` row calls [31:1] reserved while the text stores all 32 bits. No sentence
+  says that a field written outside its range is stored as written. `STATE` is read-only but names
+  its bit 18 W1C. The response to a write of a read-only word is not given, and `DROP_*` and
+  `OVERRUN_COUNT` are cleared by any write. `LOOP3` [23:20] is not listed. In the front end's
+  smallest build `BLANK_WIN` resets its pre-blanking window to 112, outside 0 to `LOOKAHEAD` - 1.
+- An abort during the handoff multiplies of a search is handled by the same clear of the
+  multiplier and checked by the acquisition checker in every test, but no test places a cancel
+  there.
+- The channel table of `test-top-reset` masks each read with the implemented bits, so it cannot
+  see a reserved bit that reads back. `test-top-regs-reserved` covers that case.
 - A time load before an acquire's request reaches the engine is taken to reach the sample stream
   ahead of the search's first capture (about 35 cycles of range checks and code reads against at
   most about 20 cycles from the intake to the engine). This comes from reading the RTL and was not
