@@ -923,22 +923,17 @@ module tb_acq;
 
   function automatic acq_req_t sweep_request(input int chan, input int tag);
     acq_req_t q;
-    q           = '0;
-    q.chan      = CHAN_W'(chan);
-    q.tag       = TAG_W'(tag);
+    q           = make_request(chan, tag);
     q.blocks_m1 = 2'd0;
     q.bins_m1   = 6'd2;
     q.tcoh_m1   = 2'd0;
     q.nnc_m1    = 3'd0;
     q.stages    = 2'd0;
-    q.sideband  = 1'b0;
     q.code_len  = 15'd127;
     q.code_rate = 32'h4000_0000;  // 4 samples per chip
-    q.carr_freq = 32'sd1234567;
     q.bin_step  = 32'sd233000;
     q.ratio     = 8'h18;
     q.sec_valid = 1'b1;
-    q.sec_len   = 8'd100;
     q.sec_phase = 7'd37;
     return q;
   endfunction
