@@ -131,10 +131,10 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 67 registered tests: unit tests of every unit, top-level functional, reset, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last `make test` on the final RTL 66 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
-| formal | 11 proofs, all passing on the final RTL: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
-| coverage | on the RTL of release 1.0 (the coverage step of the last run had not finished when this was written): default build lines 92.9 % (847 of 912), branches 97.1 % (1212 of 1248); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.5 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
-| mutants | 32 rows (deliberate test bugs on copies), on the RTL of release 1.0 and not run again on this one, whose rows all still match their lines: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
+| tests | 75 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last run of `.ci/run` on this revision 74 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
+| formal | 11 proofs, all passing on this revision: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
+| coverage | default build lines 92.8 % (871 of 939), branches 97.0 % (1214 of 1252); no_acq 91.3 % and 97.4 %; no_data 92.7 % and 96.9 %; no_vevl 92.7 % and 97.0 %; one_engine 92.6 % and 96.8 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
+| mutants | 32 rows (deliberate test bugs on copies), run on this revision after five rows were pointed at the lines they mutate, which the mends had moved: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
 | full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles, on the RTL before the side-peak lock change | `make test-accept-load ACCEPT_LENGTH=full` |
 | parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds, on the RTL before the side-peak lock change | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
@@ -249,13 +249,11 @@ or hang is known in the RTL since the faults of the review at the ports were men
   settings tried could not clear it. The single-port macros were not needed.
 - The equivalence proofs of the routed netlists still decide only with the synthesis stages as
   hints, which the checker uses to guide its search and does not trust.
-- The last run of the CI checks finished `make formal` (all 12 proofs, the front end's included),
-  `make lint`, `make elab` and `make test` (98 of 101 tests pass; `top-review-handoff-late` is
-  listed, and the front end's two reset tests failed on the revision before its last register file
-  change, which they checked, and pass after it), but not `make coverage` or `make mutants`, so the
-  coverage and mutant figures of the tracking block are of release 1.0. A run of `test-top-reset`
-  against the former reset stage (the gate on the raw `rst_n`, applied to a copy of the RTL) fails
-  on every transfer placed at E0, as it must.
+- `.ci/run` ran once on a clean clone of this revision, on the 8-core machine with little else
+  running, and passed in 52.8 minutes, against the requirements' half hour: 12 of 12 proofs, lint
+  and synthesis lint of every build, 110 of 111 tests (`top-review-handoff-late` listed), every
+  coverage target and both mutant tables. Two later commits changed only a testbench helper of
+  the acquisition abort scenario (`test-acq-abort` was run again and passes) and the README.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
   through the ports is known to hold an acquisition result until its handoff is late: a held
   output stream delays only its own channel's status record, and a backlog of one command on each
@@ -279,9 +277,9 @@ or hang is known in the RTL since the faults of the review at the ports were men
   (183,000 lines). Each test is now called in a fork of its own, so the largest generated file is
   about 4 MB and no function exceeds 33,000 lines. The two builds were started together on the
   shared machine (load 40 to 55, `BUILD_JOBS=2`, niced): the new one finished in 44.8 minutes and
-  passed its run, and the old one was still compiling the 12 MB file after 106 minutes. `.ci/run`
-  was not run again, so the CI wall clock of this release (36.7 minutes before the change, against
-  the requirements' half hour) is not measured.
+  passed its run, and the old one was still compiling the 12 MB file after 106 minutes. The CI
+  wall clock of this revision is 52.8 minutes (36.7 minutes before the change), against the
+  requirements' half hour.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
   machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
@@ -401,11 +399,11 @@ The block's checks run in the same make targets as the tracking block's (`make l
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and both builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven in both builds | `make elab` |
-| tests | 34 registered tests, all passing on the final RTL: the model's hand-worked checks, the notch and blanker unit tests against the model, the blanker from X, two bring-up tests, the 11 top tests in each build, the five acceptance cases shortened and the chained test. The top tests of both builds were run again after the last register file change | `make test` |
+| tests | 36 registered tests, all passing on this revision: the model's hand-worked checks, the notch and blanker unit tests against the model, the blanker from X, two bring-up tests, the 12 top tests in each build (the register test among them), the five acceptance cases shortened and the chained test | `make test` |
 | seeds | 176 of 176 top test runs pass on seeds 1 to 8 in both builds, on a revision before the last register file change; 44 of 44 on seeds 2 and 3 on the final RTL | `make ifm-top-seeds` |
 | blanker soak | 16 of 16 runs of a million samples pass | `make soak-ifm-blank` |
 | formal | the input stage proved unbounded: one sample handed on per sample taken, drops flagged, mark and tags on the right sample | `make formal-ifm_in` |
-| coverage | lines 100 % (163 of 163), branches 95.5 % (315 of 330), 17 of 17 cover points, on the revision before the last register file change | `make coverage-ifm` |
+| coverage | lines 100 % (163 of 163), branches 95.5 % (315 of 330), 17 of 17 cover points | `make coverage-ifm` |
 | mutants | 30 rows of the block's own table (deliberate test bugs on copies, `dv/ifm/mutants/mutants.tsv`): 28 killed, 2 waived with their reasons; the table ran in 5 min 45 s | `make mutants` |
 | no interference, release length | 8 seeds: 0.00 dB loss, no stage engaged, nothing blanked (target at most 0.2 dB, no stage, at most 10^-4 blanked) | `make accept-ifm-full` |
 | one CW at J/N 30 dB, release length | 8 seeds: engaged after 14,071 to 16,653 samples (target 20,000), 0.93 dB mean loss, 0.33 to 2.96 dB by seed (target 1 dB); float model 0.88 dB | `make accept-ifm-full` |
