@@ -103,8 +103,10 @@ module lao_ctl
   end
 
   // COMMAND QUEUES
-  logic              queue_read;
-  logic [CHAN_W-1:0] queue_chan;
+  logic              queue_head_req;
+  logic [CHAN_W-1:0] queue_head_chan;
+  logic              queue_read_valid;
+  logic [CHAN_W-1:0] queue_read_chan;
   cmd_t              queue_entry;
   logic              queue_pop;
   logic [CHAN_W-1:0] queue_pop_chan;
@@ -117,8 +119,10 @@ module lao_ctl
       .push_valid(push_valid),
       .push_chan (push_chan),
       .push_entry(push_entry),
-      .read_req  (queue_read),
-      .read_chan (queue_chan),
+      .head_req  (queue_head_req),
+      .head_chan (queue_head_chan),
+      .read_valid(queue_read_valid),
+      .read_chan (queue_read_chan),
       .read_entry(queue_entry),
       .pop_valid (queue_pop),
       .pop_chan  (queue_pop_chan),
@@ -196,8 +200,10 @@ module lao_ctl
       .shadow          (shadow),
       .event_en        (event_en),
       .queue_count     (queue_count),
-      .queue_read      (queue_read),
-      .queue_chan      (queue_chan),
+      .queue_head_req  (queue_head_req),
+      .queue_head_chan (queue_head_chan),
+      .queue_read_valid(queue_read_valid),
+      .queue_read_chan (queue_read_chan),
       .queue_entry     (queue_entry),
       .queue_pop       (queue_pop),
       .queue_pop_chan  (queue_pop_chan),

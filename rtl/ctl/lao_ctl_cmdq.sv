@@ -12,9 +12,11 @@ module lao_ctl_cmdq
     input logic [CHAN_W-1:0] push_chan,
     input cmd_t              push_entry,
 
-    input  logic              read_req,    // head of read_chan, one cycle later
-    input  logic [CHAN_W-1:0] read_chan,
-    output cmd_t              read_entry,
+    input  logic              head_req,    // read the head of head_chan in the next cycle
+    input  logic [CHAN_W-1:0] head_chan,
+    output logic              read_valid,  // the head of read_chan is read in this cycle
+    output logic [CHAN_W-1:0] read_chan,
+    output cmd_t              read_entry,  // the head read in the previous cycle
     input  logic              pop_valid,
     input  logic [CHAN_W-1:0] pop_chan,
 
@@ -48,19 +50,31 @@ module lao_ctl_cmdq
     end
   end
 
-  // STORAGE
-  logic [ADDR_W-1:0] waddr;
+  // HEAD READ
+  // The read address is a register, loaded one cycle ahead of the read, so the choice of the
+  // channel stays off the address pins of the RAM tiles. A head asked for in the cycle its channel
+  // is popped is not read: the head moves, and in a queue that the pop empties or that was full it
+  // is the word that the next push writes.
   logic [ADDR_W-1:0] raddr;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) read_valid <= 1'b0;
+    else read_valid <= head_req && !(pop_valid && pop_chan == head_chan);
+    read_chan <= head_chan;
+    raddr     <= ADDR_W'(head_chan * QUEUE_DEPTH + read_ptr[head_chan]);
+  end
+
+  // STORAGE
+  logic [ADDR_W-1:0] waddr;
+
   assign waddr = ADDR_W'(push_chan * QUEUE_DEPTH + write_ptr[push_chan]);
-  assign raddr = ADDR_W'(read_chan * QUEUE_DEPTH + read_ptr[read_chan]);
 
   lao_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH($bits(cmd_t))
   ) u_ram (
       .clk  (clk),
-      .re   (read_req),
+      .re   (read_valid),
       .raddr(raddr),
       .rdata(read_entry),
       .we   (push_valid),

@@ -13,9 +13,11 @@ module lao_ctl_eval
     input  shadow_t [NUM_CH-1:0]             shadow,
     input  logic    [NUM_CH-1:0]             event_en,
     input  logic    [NUM_CH-1:0][QCNT_W-1:0] queue_count,
-    output logic                             queue_read,
-    output logic    [CHAN_W-1:0]             queue_chan,
-    input  cmd_t                             queue_entry,
+    output logic                             queue_head_req,   // read this head in the next cycle
+    output logic    [CHAN_W-1:0]             queue_head_chan,
+    input  logic                             queue_read_valid, // a head read is in this cycle
+    input  logic    [CHAN_W-1:0]             queue_read_chan,
+    input  cmd_t                             queue_entry,      // the head read in the last cycle
     output logic                             queue_pop,
     output logic    [CHAN_W-1:0]             queue_pop_chan,
 
@@ -150,10 +152,6 @@ module lao_ctl_eval
   assign acq_res_ready = res_open;
   assign queue_visit   = ev_state == EV_IDLE && !take_res && !pick_fail && pick_cmd &&
                          !code_busy_all[pick_cmd_chan];
-  // The head of the picked channel is read whenever the evaluator is idle, also when the visit
-  // goes to a result, a failure or a command in flight, which keeps the visit off the RAM enables.
-  assign queue_read = ev_state == EV_IDLE && pick_cmd;
-  assign queue_chan = pick_cmd_chan;
 
   // RANGE CHECKS
   lao_ctl_check u_check (
@@ -230,6 +228,7 @@ module lao_ctl_eval
     ev_next = ev_state;
     case (ev_state)
       EV_IDLE:       ev_next = EV_IDLE;
+      EV_READ:       ev_next = EV_ENTRY;
       EV_ENTRY:      ev_next = EV_CHECK;
       EV_CHECK:      if (check_valid) ev_next = EV_DECIDE;
       EV_DECIDE: begin
@@ -255,13 +254,28 @@ module lao_ctl_eval
     endcase
   end
 
+  // HEAD READ
+  // The queue RAM takes a registered address, so the head of the picked channel is asked for in
+  // the cycle before the evaluator may visit: in every idle cycle and in the last cycle of a job.
+  // A visit finds the head it needs in the read of its own cycle when the choice has not changed
+  // since; otherwise it spends one cycle in EV_READ, reading the head asked for in the visit cycle.
+  // The request is also made when the visit goes to a result, a failure or a command in flight,
+  // which keeps the visit off the RAM enable.
+  logic head_here;  // the read in progress is the head of the picked channel
+
+  assign queue_head_req  = ev_next == EV_IDLE && pick_cmd;
+  assign queue_head_chan = pick_cmd_chan;
+  assign head_here       = queue_read_valid && queue_read_chan == pick_cmd_chan;
+
   // The choice of the next job is kept out of ev_next, which feeds the code write gates.
   always_comb begin
     ev_state_d = ev_next;
     if (ev_state == EV_IDLE) begin
       if (take_res) ev_state_d = EV_RES;
       else if (pick_fail) ev_state_d = EV_NCO_REQ;
-      else if (queue_visit) ev_state_d = ctx[pick_cmd_chan].fl_valid ? EV_END : EV_ENTRY;
+      else if (queue_visit) begin
+        ev_state_d = ctx[pick_cmd_chan].fl_valid ? EV_END : head_here ? EV_ENTRY : EV_READ;
+      end
     end
   end
 

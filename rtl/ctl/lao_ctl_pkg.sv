@@ -264,6 +264,7 @@ package lao_ctl_pkg;
   // EVALUATOR
   typedef enum logic [3:0] {
     EV_IDLE,
+    EV_READ,    // the head of the visited channel is read
     EV_ENTRY,
     EV_CHECK,
     EV_DECIDE,
