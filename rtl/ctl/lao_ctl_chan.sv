@@ -12,6 +12,7 @@ module lao_ctl_chan
     // EVALUATOR
     input logic here,
     input action_e action,
+    input logic tload_fail,  // a loaded sample fails the start or handoff of this action
     input logic acq_req_ready,
     input logic acq_cancel_ready,
     input action_arg_t arg,
@@ -336,13 +337,36 @@ module lao_ctl_chan
   logic commit_act;
   logic commit_hold;
 
+  // A start or a handoff failed by a loaded sample completes in place of the action. Neither
+  // channel is in a state that the events of the cycle complete or run, so the failure is laid
+  // over the context stepped without the action.
+  ctx_t next_tload;
+  logic tload_here;
+
+  assign tload_here = here && tload_fail;
+
   always_comb begin
     step(1'b1, next_act, cpl_act, lock_act, commit_act);
     step(1'b0, next_hold, cpl_hold, lock_hold, commit_hold);
-    stepped    = act ? next_act : next_hold;
-    cpl_hit    = act ? cpl_act : cpl_hold;
-    lock_hit   = act ? lock_act : lock_hold;
-    commit_hit = act ? commit_act : commit_hold;
+    if (action == A_HANDOFF) begin
+      next_tload = stop(complete(next_hold, ctx.fl_op, ctx.fl_tag, CPL_FAILED, RSN_TIME_LOAD,
+                                 time_now));
+    end else begin
+      next_tload = complete(next_hold, arg.op, arg.tag, CPL_FAILED, RSN_TIME_LOAD, time_now);
+    end
+    next_tload.cpl_count = cpl_count_inc;
+
+    if (tload_here) begin
+      stepped    = next_tload;
+      cpl_hit    = 1'b1;
+      lock_hit   = lock_hold;
+      commit_hit = commit_hold;
+    end else begin
+      stepped    = act ? next_act : next_hold;
+      cpl_hit    = act ? cpl_act : cpl_hold;
+      lock_hit   = act ? lock_act : lock_hold;
+      commit_hit = act ? commit_act : commit_hold;
+    end
   end
 
   // REGISTERS

@@ -100,7 +100,7 @@ module lao_ctl_eval
   logic      [       3:0] action_code;
   logic      [       3:0] action_reason;
   acq_res_t               res_q;
-  logic      [TIME_W-1:0] res_lead_q;  // handoff sample less the time at the result
+  logic                   res_on_time;  // the handoff sample can still be armed
   logic                   res_tload_q;  // a time load met the search of the result
 
   function automatic logic [1:0] track_mode(input logic [OP_W-1:0] op);
@@ -173,21 +173,32 @@ module lao_ctl_eval
   // The classes of the command are registered while the range checks run, which takes at least
   // one cycle after the entry is read, so the decision starts from flops.
   logic reserved;
+  logic reserved_d;
   logic running_q;
   logic illegal;
+  logic illegal_d;
   logic no_engine;
+  logic no_engine_d;
   logic is_release;
+  logic is_release_d;
   logic is_acquire;
+  logic is_acquire_d;
 
-  assign running_q = is_running(cur_ctx_q.state);
+  assign running_q    = is_running(cur_ctx_q.state);
+  assign reserved_d   = entry_q.op < OP_ACQUIRE || entry_q.op > OP_RELEASE || entry_q.cmd_rsvd ||
+                        entry_q.flags_rsvd;
+  assign illegal_d    = (entry_q.op == OP_ACQUIRE && running_q) ||
+                        (entry_q.op == OP_RETUNE && !running_q);
+  assign no_engine_d  = entry_q.op == OP_ACQUIRE && !ACQ_EN;
+  assign is_release_d = entry_q.op == OP_RELEASE;
+  assign is_acquire_d = entry_q.op == OP_ACQUIRE;
 
   always_ff @(posedge clk) begin
-    reserved <= entry_q.op < OP_ACQUIRE || entry_q.op > OP_RELEASE || entry_q.cmd_rsvd ||
-                entry_q.flags_rsvd;
-    illegal <= (entry_q.op == OP_ACQUIRE && running_q) || (entry_q.op == OP_RETUNE && !running_q);
-    no_engine <= entry_q.op == OP_ACQUIRE && !ACQ_EN;
-    is_release <= entry_q.op == OP_RELEASE;
-    is_acquire <= entry_q.op == OP_ACQUIRE;
+    reserved   <= reserved_d;
+    illegal    <= illegal_d;
+    no_engine  <= no_engine_d;
+    is_release <= is_release_d;
+    is_acquire <= is_acquire_d;
   end
 
   // TIME LOAD AGAINST A START
@@ -210,12 +221,9 @@ module lao_ctl_eval
   logic      [1:0] arm_mode;
   logic            accept;  // the decision starts a request
   logic            res_match;  // the result answers the acquire in flight
-  logic            res_on_time;  // the handoff sample can still be armed
   logic            handoff;  // the result hands the channel off
   ev_state_e       ev_next;  // next state of a busy evaluator, IDLE from IDLE
   ev_state_e       ev_state_d;
-
-  assign res_on_time = lead_in_window(res_lead_q);
 
   assign arm_mode = (entry_q.op == OP_RETUNE) ? cur_ctx_q.mode : track_mode(entry_q.op);
   assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;
@@ -442,67 +450,84 @@ module lao_ctl_eval
 
   // ACTIONS
   // The evaluator's effect on the current channel, applied together with the asynchronous
-  // events of the same cycle. An action that waits for an answer or a ready is planned here from
-  // registers alone, and the channel applies it in the cycle of that answer. This keeps the
-  // answer's own compare and the action decode off the input paths.
+  // events of the same cycle. The action of a state is registered on the edge that enters the
+  // state, from the values that the state's own registers take on that edge, so that its decode
+  // in every channel context starts from flops. An action that waits for an answer or a ready is
+  // applied by the channel in the cycle of that answer, which keeps the answer's own compare off
+  // the decode. A loaded sample issued in the cycle of a start's decision or of a handoff fails
+  // the command instead; the pulse only selects that failure in the context (tload_fail).
+  action_e       action_d;
+  logic    [3:0] action_code_d;
+  logic    [3:0] action_reason_d;
+  action_e       res_action_d;  // action of a result taken in this cycle
+  logic          stale_seen_d;  // a loaded sample was issued since the check of a start
+  logic          tload_fail;
+
+  assign stale_seen_d = !is_acquire_d && !running_q && (tload_seen || tload_issued);
+
   always_comb begin
-    action        = A_NONE;
-    action_code   = CPL_DONE;
-    action_reason = RSN_NONE;
-    case (ev_state)
+    action_d        = A_NONE;
+    action_code_d   = CPL_DONE;
+    action_reason_d = RSN_NONE;
+    case (ev_state_d)
       EV_DECIDE: begin
-        if (reserved) begin
-          action        = A_CPL_NEW;
-          action_code   = CPL_REJECTED;
-          action_reason = RSN_RESERVED;
-        end else if (illegal) begin
-          action        = A_CPL_NEW;
-          action_code   = CPL_REJECTED;
-          action_reason = RSN_ILLEGAL;
-        end else if (no_engine) begin
-          action        = A_CPL_NEW;
-          action_code   = CPL_REJECTED;
-          action_reason = RSN_NO_ACQ;
-        end else if (is_release) begin
-          action = running_q ? A_NONE : A_CPL_NEW;
+        if (reserved_d) begin
+          action_d        = A_CPL_NEW;
+          action_code_d   = CPL_REJECTED;
+          action_reason_d = RSN_RESERVED;
+        end else if (illegal_d) begin
+          action_d        = A_CPL_NEW;
+          action_code_d   = CPL_REJECTED;
+          action_reason_d = RSN_ILLEGAL;
+        end else if (no_engine_d) begin
+          action_d        = A_CPL_NEW;
+          action_code_d   = CPL_REJECTED;
+          action_reason_d = RSN_NO_ACQ;
+        end else if (is_release_d) begin
+          action_d = running_q ? A_NONE : A_CPL_NEW;
         end else if (!range_ok) begin
-          action        = A_CPL_NEW;
-          action_code   = CPL_REJECTED;
-          action_reason = RSN_RANGE;
-        end else if (!is_acquire && start_stale) begin
-          action        = A_CPL_NEW;
-          action_code   = CPL_FAILED;
-          action_reason = RSN_TIME_LOAD;
-        end else if (!is_acquire) begin
-          action = A_ARM;
+          action_d        = A_CPL_NEW;
+          action_code_d   = CPL_REJECTED;
+          action_reason_d = RSN_RANGE;
+        end else if (stale_seen_d) begin
+          action_d        = A_CPL_NEW;
+          action_code_d   = CPL_FAILED;
+          action_reason_d = RSN_TIME_LOAD;
+        end else if (!is_acquire_d) begin
+          action_d = A_ARM;
         end
       end
       EV_END: begin
-        if (cur_ctx_q.fl_phase == PH_PULL) action = A_SUPERSEDE;
+        if (ctx[pick_cmd_chan].fl_phase == PH_PULL) action_d = A_SUPERSEDE;
       end
-      EV_RES: begin
-        if (res_match) begin
-          if (res_q.range_err) action = A_RES_REJECT;
-          else if (res_tload_q) action = A_RES_TLOAD;
-          else if (!res_q.detected) action = A_RES_FAIL;
-          else if (!res_on_time) action = A_RES_LATE;
-          else if (tload_issued) action = A_RES_TLOAD;
-          else action = A_HANDOFF;
-        end
-      end
+      EV_RES: action_d = res_action_d;
       EV_NCO_RSP: begin
         case (rsp_kind)
-          WAIT_FAIL:    action = A_FAIL_RELEASED;
-          WAIT_RELEASE: action = A_RELEASED;
-          WAIT_CANCEL:  action = A_CANCEL_RESOLVE;
-          default:      action = A_NONE;
+          WAIT_FAIL:    action_d = A_FAIL_RELEASED;
+          WAIT_RELEASE: action_d = A_RELEASED;
+          WAIT_CANCEL:  action_d = A_CANCEL_RESOLVE;
+          default:      action_d = A_NONE;
         endcase
       end
-      EV_ACQ_REQ:    action = A_ACQ_SENT;
-      EV_ACQ_CANCEL: action = A_ACQ_CANCEL_SENT;
-      default: action = A_NONE;
+      EV_ACQ_REQ:    action_d = A_ACQ_SENT;
+      EV_ACQ_CANCEL: action_d = A_ACQ_CANCEL_SENT;
+      default:       action_d = A_NONE;
     endcase
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      action        <= A_NONE;
+      action_code   <= CPL_DONE;
+      action_reason <= RSN_NONE;
+    end else begin
+      action        <= action_d;
+      action_code   <= action_code_d;
+      action_reason <= action_reason_d;
+    end
+  end
+
+  assign tload_fail = tload_issued && ((action == A_ARM && !running_q) || action == A_HANDOFF);
 
   // CODE WRITE GATE
   // A channel's gate closes in the cycle its command evaluation begins and stays closed while the
@@ -546,6 +571,7 @@ module lao_ctl_eval
         .rst_n           (rst_n),
         .here            (cur == CHAN_W'(c)),
         .action          (action),
+        .tload_fail      (tload_fail),
         .acq_req_ready   (acq_req_ready),
         .acq_cancel_ready(acq_cancel_ready),
         .arg             (arg),
@@ -656,25 +682,44 @@ module lao_ctl_eval
   end
 
   if (ACQ_EN) begin : g_acq_rec
-    logic [MAX_CHANNELS-1:0] acq_tload_all;  // indexed by a channel number in every build
+    // widened so that a channel number indexes them in every build
+    logic [MAX_CHANNELS-1:0] acq_tload_all;
+    logic [MAX_CHANNELS-1:0] acq_live_all;
+    logic                    res_tload;
+    logic                    res_lead_ok;
 
     assign acq_tload_all = MAX_CHANNELS'(acq_tload_next);
+    assign acq_live_all  = MAX_CHANNELS'(acq_live);
+    assign res_tload     = acq_tload_all[acq_res.chan];
+    assign res_lead_ok  = lead_in_window(time_difference(acq_res.time_at, time_now));
+
+    always_comb begin
+      res_action_d = A_NONE;
+      if (acq_live_all[acq_res.chan] && ctx[acq_res.chan].fl_tag == acq_res.tag) begin
+        if (acq_res.range_err) res_action_d = A_RES_REJECT;
+        else if (res_tload) res_action_d = A_RES_TLOAD;
+        else if (!acq_res.detected) res_action_d = A_RES_FAIL;
+        else if (!res_lead_ok) res_action_d = A_RES_LATE;
+        else res_action_d = A_HANDOFF;
+      end
+    end
 
     always_ff @(posedge clk) begin
       if (take_res) begin
         res_q       <= acq_res;
-        res_lead_q  <= time_difference(acq_res.time_at, time_now);
-        res_tload_q <= acq_tload_all[acq_res.chan];
+        res_on_time <= res_lead_ok;
+        res_tload_q <= res_tload;
         acq_rec     <= acq_res;
         acq_rec_gen <= ctx[acq_res.chan].gen;
       end
     end
   end else begin : g_no_acq_rec
-    assign res_q       = '0;
-    assign res_lead_q  = '0;
-    assign res_tload_q = 1'b0;
-    assign acq_rec     = '0;
-    assign acq_rec_gen = '0;
+    assign res_action_d = A_NONE;
+    assign res_q        = '0;
+    assign res_on_time  = 1'b0;
+    assign res_tload_q  = 1'b0;
+    assign acq_rec      = '0;
+    assign acq_rec_gen  = '0;
   end
 
   always_comb begin
