@@ -56,11 +56,11 @@ module lao_trk_div
 
     logic [DIVX_W-1:0] window;
     logic [DIVX_W-1:0] window_diff;
-    logic              take;
+    logic              borrow, take;  // take from the subtract's borrow, no separate compare
 
-    assign window      = rem[s][SHIFT+:DIVX_W];
-    assign window_diff = window - dvs[s];
-    assign take        = sat[s] || rem[s][TOP] || (window >= dvs[s]);
+    assign window                = rem[s][SHIFT+:DIVX_W];
+    assign {borrow, window_diff} = {1'b0, window} - {1'b0, dvs[s]};
+    assign take                  = sat[s] || rem[s][TOP] || !borrow;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
