@@ -12,8 +12,8 @@ module lao_ctl_cmdq_fv
     input logic              push_valid,
     input logic [CHAN_W-1:0] push_chan,
     input cmd_t              push_entry,
-    input logic              read_req,
-    input logic [CHAN_W-1:0] read_chan,
+    input logic              head_req,
+    input logic [CHAN_W-1:0] head_chan,
     input logic              pop_valid,
     input logic [CHAN_W-1:0] pop_chan,
     input logic              track_pick
@@ -30,6 +30,8 @@ module lao_ctl_cmdq_fv
   assign rst_n = !first && !reset_pick;
 
   // DUT
+  logic                          read_valid;
+  logic [CHAN_W-1:0]             read_chan;
   cmd_t                          read_entry;
   logic [NUM_CH-1:0][QCNT_W-1:0] count;
 
@@ -41,7 +43,9 @@ module lao_ctl_cmdq_fv
       .push_valid(push_valid),
       .push_chan (push_chan),
       .push_entry(push_entry),
-      .read_req  (read_req),
+      .head_req  (head_req),
+      .head_chan (head_chan),
+      .read_valid(read_valid),
       .read_chan (read_chan),
       .read_entry(read_entry),
       .pop_valid (pop_valid),
@@ -51,7 +55,8 @@ module lao_ctl_cmdq_fv
 
   // REFERENCE COUNTS AND TRACKED ENTRY
   // A pop of an empty queue is ignored. One push, picked freely, is followed until it is popped,
-  // and a head read of its channel must return it once no entry is left ahead of it.
+  // and every head read the queue issues for its channel must return it once no entry is left
+  // ahead of it.
   logic [NUM_CH-1:0][QCNT_W-1:0] ref_count;
   logic                          pop_taken;
   logic                          tracking;
@@ -76,7 +81,7 @@ module lao_ctl_cmdq_fv
       .push_data   (push_entry),
       .pop         (pop_taken),
       .pop_chan    (pop_chan),
-      .read        (read_req),
+      .read        (read_valid),
       .read_chan   (read_chan),
       .read_data   (read_entry),
       .track_pick  (track_pick),
@@ -100,12 +105,34 @@ module lao_ctl_cmdq_fv
         !rst_n || u_cmdq.write_ptr[c] == u_cmdq.read_ptr[c] + QPTR_W'(ref_count[c]));
   end
 
+  // HEAD READS
+  // A head asked for together with a pop of its channel is dropped, whether or not the pop is
+  // taken, because the head moves in that cycle.
+  logic              head_req_q;
+  logic [CHAN_W-1:0] head_chan_q;
+  logic              head_popped_q;
+
+  always_ff @(posedge clk) begin
+    head_req_q    <= rst_n && head_req;
+    head_chan_q   <= head_chan;
+    head_popped_q <= rst_n && head_req && pop_valid && pop_chan == head_chan;
+  end
+
+  a_read_from_filled_queue :
+  assert property (@(posedge clk) !rst_n || !read_valid || count[read_chan] != '0);
+
+  a_read_requested :
+  assert property (@(posedge clk) !rst_n || !read_valid || (head_req_q && read_chan == head_chan_q));
+
+  a_no_read_after_pop :
+  assert property (@(posedge clk) !rst_n || !head_popped_q || !read_valid);
+
   // ENVIRONMENT
   // The register block refuses a CMD write to a full queue, and channel numbers stay in range.
   always_comb begin
     if (rst_n) begin
       assume (32'(push_chan) < NUM_CH);
-      assume (32'(read_chan) < NUM_CH);
+      assume (32'(head_chan) < NUM_CH);
       assume (32'(pop_chan) < NUM_CH);
       assume (!push_valid || ref_count[push_chan] < QCNT_W'(QUEUE_DEPTH));
     end
@@ -116,6 +143,9 @@ module lao_ctl_cmdq_fv
   cover property (@(posedge clk)
       rst_n && push_valid && pop_taken && push_chan == pop_chan && ref_count[push_chan] == 3'd3 &&
       ref_count[0] == 3'd4);
+
+  c_read_of_full_queue :
+  cover property (@(posedge clk) rst_n && read_valid && count[read_chan] == QCNT_W'(QUEUE_DEPTH));
 
   // INDUCTION HELPERS
   logic [ADDR_W-1:0] tracked_addr;
