@@ -14,6 +14,8 @@ module lao_ctl_eval_fv
     input logic        [CHAN_W-1:0] push_chan,
     input shadow_t     [NUM_CH-1:0] shadow,
     input logic        [NUM_CH-1:0] event_en,
+    input logic                     queue_read_valid,
+    input logic        [CHAN_W-1:0] queue_read_chan,
     input cmd_t                     queue_entry,
     input logic                     nco_req_ready,
     input logic                     nco_rsp_valid,
@@ -52,8 +54,8 @@ module lao_ctl_eval_fv
   // The register block refuses a CMD write to a full queue, and a pop of an empty queue is ignored
   // as in the queues themselves.
   logic [NUM_CH-1:0][QCNT_W-1:0] queue_count;
-  logic                          queue_read;
-  logic [CHAN_W-1:0]             queue_chan;
+  logic                          queue_head_req;
+  logic [CHAN_W-1:0]             queue_head_chan;
   logic                          queue_pop;
   logic [CHAN_W-1:0]             queue_pop_chan;
   logic [NUM_CH-1:0]             push_here;
@@ -106,8 +108,10 @@ module lao_ctl_eval_fv
       .shadow          (shadow),
       .event_en        (event_en),
       .queue_count     (queue_count),
-      .queue_read      (queue_read),
-      .queue_chan      (queue_chan),
+      .queue_head_req  (queue_head_req),
+      .queue_head_chan (queue_head_chan),
+      .queue_read_valid(queue_read_valid),
+      .queue_read_chan (queue_read_chan),
       .queue_entry     (queue_entry),
       .queue_pop       (queue_pop),
       .queue_pop_chan  (queue_pop_chan),
@@ -191,7 +195,8 @@ module lao_ctl_eval_fv
   assign waits_release = (ev_state == EV_NCO_REQ || ev_state == EV_NCO_RSP) &&
                          u_eval.rsp_kind == WAIT_RELEASE;
   assign waits_acq = ev_state == EV_ACQ_REQ;
-  assign evaluating = ev_state == EV_ENTRY || ev_state == EV_CHECK || ev_state == EV_DECIDE;
+  assign evaluating = ev_state == EV_READ || ev_state == EV_ENTRY || ev_state == EV_CHECK ||
+                      ev_state == EV_DECIDE;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_open
     logic here;
@@ -254,6 +259,10 @@ module lao_ctl_eval_fv
 
     c_rejected :
     cover property (@(posedge clk) rst_n && cpl_valid[c] && cpl[c].code == CPL_REJECTED);
+
+    // a visit whose head was not read ahead
+    c_head_read_late :
+    cover property (@(posedge clk) rst_n && here && ev_state == EV_READ);
 
     // a running channel stopped through the NCO unit
     c_released :
