@@ -264,12 +264,14 @@ module tb;
   // A record is listed in rx_start only once its last word is in. A search that polls the
   // stream would otherwise read the body of a record whose header alone has arrived.
   logic [63:0] rx_words           [$];
+  longint unsigned rx_cycles      [$];  // cycle in which each word was taken
   int          rx_start           [$];
   int          rx_open_start = 0;  // first word of the record being received
   int          rx_expect_len = 0;
   int          rx_in_record = 0;
   logic [31:0] rx_next_seq = 0;
   bit          hold_stream = 1'b0;
+  bit          stream_ready = 1'b0;  // hold tready high
 
   initial axis.tready = 1'b0;
 
@@ -285,6 +287,7 @@ module tb;
         rx_next_seq = axis.tdata[31:0] + 1;
       end
       rx_words.push_back(axis.tdata);
+      rx_cycles.push_back(cycle);
       rx_in_record++;
       `CHECK(axis.tlast == (rx_in_record == rx_expect_len),
              $sformatf("tlast %0d on word %0d of %0d", axis.tlast, rx_in_record, rx_expect_len))
@@ -294,7 +297,7 @@ module tb;
       end
     end
     #1;
-    axis.tready = hold_stream ? 1'b0 : 1'($urandom_range(0, 3) != 0);
+    axis.tready = hold_stream ? 1'b0 : stream_ready ? 1'b1 : 1'($urandom_range(0, 3) != 0);
   end
 
   function automatic int record_count(int rtype, int chan = -1);
@@ -350,6 +353,8 @@ module tb;
   bit load_failed[NCH];
   bit load_escaped[NCH];  // a start armed after the load swept its slot
   longint unsigned nco_req_at[NCH];
+  longint unsigned nco_start_at[NCH];  // last start request of each channel
+  int nco_rsp_wait = -1;  // answer delay after the accepting cycle, -1 random
 
   initial begin
     nco.req_ready    = 0;
@@ -421,6 +426,7 @@ module tb;
         nco_last_req.push_back(nco.req);
         nco_req_cycle = cycle;
         nco_req_at[c] = cycle;
+        if (nco.req.kind == NREQ_START) nco_start_at[c] = cycle;
         `CHECK(nco_rsp_in < 0, "second NCO request before the answer")
         `CHECK(!code_loading(c), "request while a code burst is in progress")
         nco_rsp_q.chan = CHAN_W'(c);
@@ -468,7 +474,7 @@ module tb;
             $error("unknown NCO request %0d", nco.req.kind);
           end
         endcase
-        nco_rsp_in = $urandom_range(0, 6);
+        nco_rsp_in = (nco_rsp_wait >= 0) ? nco_rsp_wait : $urandom_range(0, 6);
       end else if (nco_rsp_in > 0) begin
         nco_rsp_in--;
       end else if (nco_rsp_in == 0) begin
@@ -1531,6 +1537,419 @@ module tb;
     expect_cpl(c, tag, 0, CPL_REJECTED, RSN_RESERVED);
   endtask
 
+  // EVALUATION BOUND UNDER LOAD
+  // A start is evaluated when its NCO start request is presented, a reserved opcode when the header
+  // of its status record is taken on the stream. The specification gives no latency from an
+  // accepted CMD write to the queue head, so a command may reach its head anywhere from the cycle
+  // its write is accepted to the cycle of its write response. Its time is counted from the
+  // response, and its N is the number of channels waiting at the head cycle in that span that
+  // allows the most.
+  localparam int unsigned TURN_FIRST = 17, TURN_NEXT = 14;
+
+  // register writes as taken and answered, in order
+  bit              log_writes = 1'b0;
+  longint unsigned aw_taken[$];
+  longint unsigned w_taken[$];
+  longint unsigned b_taken[$];
+  logic [1:0]      b_resp[$];
+
+  always @(posedge clk) begin
+    if (rst_n && log_writes) begin
+      if (axil.awvalid && axil.awready) aw_taken.push_back(cycle);
+      if (axil.wvalid && axil.wready) w_taken.push_back(cycle);
+      if (axil.bvalid && axil.bready) begin
+        b_taken.push_back(cycle);
+        b_resp.push_back(axil.bresp);
+      end
+    end
+  end
+
+  // cycles in which a condition of the bound did not hold
+  typedef struct {
+    longint unsigned at;
+    int              chan;  // -1 for every channel
+    string           why;
+  } breach_t;
+
+  breach_t breaches[$];
+
+  always @(posedge clk) begin
+    if (rst_n && log_writes) begin
+      if (axis.tvalid && !axis.tready) breaches.push_back('{cycle, -1, "stream held"});
+      if (acq.res_valid) breaches.push_back('{cycle, -1, "acquisition result"});
+      if (dump.valid) breaches.push_back('{cycle, -1, "dump, so a pull-in failure"});
+      for (int c = 0; c < NCH; c++) begin
+        if (code_ctl.code_busy[c]) breaches.push_back('{cycle, c, "code burst"});
+      end
+    end
+  end
+
+  typedef struct {
+    int              chan;
+    int              op;
+    int              tag;
+    int              gap;     // idle cycles before the write
+    bit              serial;  // gap counted from the end of the commands before it
+    longint unsigned taken;   // cycle in which the write was accepted
+    longint unsigned head;    // cycle of its write response
+    longint unsigned ended;   // start request, or header of the status record
+  } timed_t;
+
+  typedef struct {
+    string  name;
+    int     counted;
+    int     skipped;
+    int     alone;    // counted with N = 1
+    int     passed;   // passed by a command that reached its head later
+    int     most;     // largest N
+    int     margin;   // worst margin in cycles, and its command
+    int     chan;
+    int     op;
+    int     n;
+    longint took;
+    longint bound;
+  } bound_case_t;
+
+  function automatic bit is_start(int op);
+    return op inside {OP_TRACK_JOINT, OP_TRACK_E5A, OP_TRACK_E5B};
+  endfunction
+
+  function automatic void bound_case_init(output bound_case_t bc, input string name);
+    bc.name    = name;
+    bc.counted = 0;
+    bc.skipped = 0;
+    bc.alone   = 0;
+    bc.passed  = 0;
+    bc.most    = 0;
+    bc.margin  = 1 << 30;
+    bc.chan    = -1;
+    bc.op      = 0;
+    bc.n       = 0;
+    bc.took    = 0;
+    bc.bound   = 0;
+  endfunction
+
+  // a write whose response the write log takes, so that the next one can follow at once
+  task automatic post_write(int unsigned addr, logic [31:0] data);
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    #1;
+    axil.awvalid = 1;
+    axil.awaddr  = 14'(addr);
+    axil.wvalid  = 1;
+    axil.wdata   = data;
+    axil.wstrb   = 4'hF;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (axil.awvalid && axil.awready) aw_done = 1'b1;
+      if (axil.wvalid && axil.wready) w_done = 1'b1;
+      #1;
+      axil.awvalid = !aw_done;
+      axil.wvalid  = !w_done;
+    end
+  endtask
+
+  function automatic bit timed_done(timed_t t);
+    if (is_start(t.op)) return nco_start_at[t.chan] != 0;
+    return find_status(t.chan, t.tag) >= 0;
+  endfunction
+
+  // Check command j of the round against the bound. The channels waiting at head cycle h are those
+  // whose command may have reached its head by h and was not yet evaluated. Channels whose commands
+  // reached their heads after h and were evaluated before j count as well, because they waited
+  // while j did.
+  task automatic bound_check(ref timed_t cmds[$], input int j, ref bound_case_t bc);
+    longint limit = -1;
+    longint took;
+    int n = 0;
+    int passed = 0;
+    string why = "";
+
+    foreach (breaches[b]) begin
+      if (breaches[b].at >= cmds[j].taken && breaches[b].at <= cmds[j].ended &&
+          (breaches[b].chan < 0 || breaches[b].chan == cmds[j].chan))
+        why = breaches[b].why;
+    end
+    if (why != "") begin
+      bc.skipped++;
+      $display("%s: channel %0d tag %0d not counted, %s while it waited", bc.name, cmds[j].chan,
+               cmds[j].tag, why);
+      return;
+    end
+
+    for (longint unsigned h = cmds[j].taken; h <= cmds[j].head; h++) begin
+      int waiting = 1;
+      int later = 0;
+      int ahead = 0;
+      longint allowed;
+      foreach (cmds[k]) begin
+        if (k == j || cmds[k].ended == 0) continue;
+        if (cmds[k].taken <= h && cmds[k].ended > h) waiting++;
+        else if (cmds[k].taken > h && cmds[k].ended < cmds[j].ended) later++;
+      end
+      // a status record also waits for the stream words ahead of it
+      if (!is_start(cmds[j].op)) begin
+        foreach (rx_cycles[w]) if (rx_cycles[w] >= h && rx_cycles[w] < cmds[j].ended) ahead++;
+      end
+      allowed = longint'(h) + TURN_FIRST + TURN_NEXT * (waiting + later - 1) + ahead;
+      if (allowed > limit) begin
+        limit  = allowed;
+        n      = waiting + later;
+        passed = later;
+      end
+    end
+
+    took = longint'(cmds[j].ended) - longint'(cmds[j].head);
+    bc.counted++;
+    if (n == 1) bc.alone++;
+    if (passed > 0) bc.passed++;
+    if (n > bc.most) bc.most = n;
+    `CHECK(longint'(cmds[j].ended) <= limit, $sformatf(
+           "%s: channel %0d op %0d, N %0d (%0d reached their heads later), %0d cycles from its write response, bound %0d",
+           bc.name, cmds[j].chan, cmds[j].op, n, passed, took, limit - longint'(cmds[j].head)))
+    if (limit - longint'(cmds[j].ended) < bc.margin) begin
+      bc.margin = int'(limit - longint'(cmds[j].ended));
+      bc.chan   = cmds[j].chan;
+      bc.op     = cmds[j].op;
+      bc.n      = n;
+      bc.took   = took;
+      bc.bound  = limit - longint'(cmds[j].head);
+    end
+  endtask
+
+  // One command per channel, each written after its gap, then every channel back to IDLE. Each
+  // start goes to an IDLE channel with nothing queued or in flight, so no command needs a second
+  // turn.
+  task automatic bound_round(ref timed_t cmds[$], ref bound_case_t bc);
+    logic [31:0] v;
+    int release_tag[$];
+    longint unsigned last_ended = 0;
+    int last = 0;
+
+    // staging, every channel of the round idle
+    fast_bus = 1;
+    foreach (cmds[j]) begin
+      stage_start(cmds[j].chan);
+      rd(base(cmds[j].chan) + R_STATE, v);
+      `CHECK(v[1:0] == ST_IDLE && v[7:4] == 0, $sformatf(
+             "channel %0d not idle before the round, STATE 0x%0h", cmds[j].chan, v))
+      nco_start_at[cmds[j].chan] = 0;
+    end
+    fast_bus = 0;
+
+    // commands
+    aw_taken.delete();
+    w_taken.delete();
+    b_taken.delete();
+    b_resp.delete();
+    breaches.delete();
+    @(posedge clk);
+    #1;
+    axil.bready = 1;
+    log_writes  = 1;
+    foreach (cmds[j]) begin
+      cmds[j].tag = tag_next[cmds[j].chan];
+      tag_next[cmds[j].chan] = (tag_next[cmds[j].chan] + 1) % 256;
+      if (cmds[j].serial) begin
+        for (int k = 0; k < j; k++) begin
+          for (int n = 0; n < 2000 && !timed_done(cmds[k]); n++) @(posedge clk);
+        end
+      end
+      wait_cycles(cmds[j].gap);
+      post_write(base(cmds[j].chan) + R_CMD, 32'(cmds[j].op) | 32'(cmds[j].tag << 8));
+    end
+
+    // outcomes
+    for (int n = 0; n < 1000; n++) begin
+      bit all_in;
+      all_in = b_taken.size() == cmds.size();
+      foreach (cmds[j]) all_in = all_in && timed_done(cmds[j]);
+      if (all_in) break;
+      wait_cycles(4);
+    end
+    log_writes  = 0;
+    axil.bready = 0;
+    `CHECK(aw_taken.size() == cmds.size() && w_taken.size() == cmds.size() &&
+           b_taken.size() == cmds.size(), $sformatf(
+           "%s: %0d commands, %0d addresses, %0d data and %0d responses taken", bc.name,
+           cmds.size(), aw_taken.size(), w_taken.size(), b_taken.size()))
+
+    foreach (cmds[j]) begin
+      int at;
+      cmds[j].ended = 0;
+      if (j >= b_taken.size() || j >= aw_taken.size() || j >= w_taken.size()) continue;
+      cmds[j].taken = (aw_taken[j] > w_taken[j]) ? aw_taken[j] : w_taken[j];
+      cmds[j].head  = b_taken[j];
+      `CHECK(b_resp[j] == 2'b00, $sformatf("channel %0d: CMD write answered %0d", cmds[j].chan,
+                                           b_resp[j]))
+      if (is_start(cmds[j].op)) begin
+        cmds[j].ended = nco_start_at[cmds[j].chan];
+        `CHECK(cmds[j].ended != 0, $sformatf("%s: channel %0d tag %0d: no start request", bc.name,
+                                             cmds[j].chan, cmds[j].tag))
+      end else begin
+        at = find_status(cmds[j].chan, cmds[j].tag);
+        `CHECK(at >= 0, $sformatf("%s: channel %0d tag %0d: no status record", bc.name,
+                                  cmds[j].chan, cmds[j].tag))
+        if (at >= 0) cmds[j].ended = rx_cycles[at];
+      end
+    end
+
+    foreach (cmds[j]) begin
+      if (cmds[j].ended == 0) continue;
+      bound_check(cmds, j, bc);
+      if (cmds[j].ended > last_ended) begin
+        last_ended = cmds[j].ended;
+        last = j;
+      end
+    end
+    if (cmds.size() == NCH && last_ended != 0) begin
+      `CHECK(longint'(last_ended) - longint'(cmds[last].head) <= TURN_FIRST + TURN_NEXT * (NCH - 1),
+             $sformatf("%s: the last command took %0d cycles from its write response", bc.name,
+                       longint'(last_ended) - longint'(cmds[last].head)))
+    end
+
+    // back to IDLE
+    fast_bus = 1;
+    foreach (cmds[j]) begin
+      int t = -1;
+      if (is_start(cmds[j].op)) command(cmds[j].chan, OP_RELEASE, t);
+      release_tag.push_back(t);
+    end
+    fast_bus = 0;
+    foreach (cmds[j]) begin
+      if (is_start(cmds[j].op)) begin
+        expect_cpl(cmds[j].chan, cmds[j].tag, cmds[j].op, CPL_SUPERSEDED, RSN_NONE);
+        expect_cpl(cmds[j].chan, release_tag[j], OP_RELEASE, CPL_DONE, RSN_NONE);
+      end else begin
+        expect_cpl(cmds[j].chan, cmds[j].tag, cmds[j].op, CPL_REJECTED, RSN_RESERVED);
+      end
+    end
+  endtask
+
+  function automatic void bound_summary(bound_case_t bc, int least, int least_alone = 0);
+    `CHECK(bc.counted >= least && bc.alone >= least_alone, $sformatf(
+           "%s: %0d commands counted, %0d of them alone, %0d and %0d wanted", bc.name, bc.counted,
+           bc.alone, least, least_alone))
+    $display("%s: %0d counted (%0d with N = 1, N up to %0d), %0d not counted, %0d passed by a later command",
+             bc.name, bc.counted, bc.alone, bc.most, bc.skipped, bc.passed);
+    $display("%s: worst margin %0d cycles (channel %0d, opcode %0d, N %0d, %0d cycles against %0d)",
+             bc.name, bc.margin, bc.chan, bc.op, bc.n, bc.took, bc.bound);
+  endfunction
+
+  function automatic int track_op();
+    return OP_TRACK_JOINT + $urandom_range(0, 2);
+  endfunction
+
+  function automatic int reserved_op();
+    int op;
+    op = $urandom_range(6, 15);
+    return (op == 6) ? 0 : op;
+  endfunction
+
+  task automatic test_eval_bound();
+    bound_case_t bc;
+    int order[$];
+    int total;
+
+    // The NCO answers NCO_RSP_BOUND cycles after it takes a request, the longest it may take.
+    stream_ready = 1;
+    nco_ready    = 1;
+    nco_rsp_wait = NCO_RSP_BOUND - 2;
+    wait_cycles(50);
+    for (int c = 0; c < NCH; c++) order.push_back(c);
+
+    // Pairs on a quiet block, the second command written at a swept delay from the first so that
+    // it reaches its head just before or after the first one's start request, mostly while the
+    // evaluator still waits for the NCO answer. Then lone commands after a pause or at swept delays
+    // from the end of the one before.
+    bound_case_init(bc, "single");
+    for (int r = 0; r < 6; r++) begin
+      timed_t cmds[$];
+      order.shuffle();
+      hold_commits = r % 2;
+      foreach (order[i]) begin
+        timed_t t;
+        t.chan = order[i];
+        t.op   = track_op();
+        if (r == 2 && i % 2 == 1) t.op = reserved_op();
+        if (r == 3 && i % 2 == 0) t.op = reserved_op();
+        if (r < 4) begin
+          t.serial = i % 2 == 0;
+          t.gap    = (i % 2 == 0) ? 40 : 3 + i / 2 + ((r == 1) ? 12 : (r == 3) ? 5 : 0);
+        end else begin
+          t.serial = 1;
+          t.gap    = (r == 4) ? i : $urandom_range(40, 100);
+        end
+        cmds.push_back(t);
+      end
+      bound_round(cmds, bc);
+    end
+    hold_commits = 0;
+    bound_summary(bc, 6 * NCH, 2 * NCH);
+
+    // every channel at once, in rising, falling and shuffled order
+    bound_case_init(bc, "all channels");
+    for (int r = 0; r < 3; r++) begin
+      timed_t cmds[$];
+      if (r == 0) order.sort();
+      else if (r == 1) order.rsort();
+      else order.shuffle();
+      foreach (order[i]) begin
+        timed_t t;
+        t.chan   = order[i];
+        t.op     = track_op();
+        t.serial = 0;
+        t.gap    = 0;
+        cmds.push_back(t);
+      end
+      bound_round(cmds, bc);
+    end
+    bound_summary(bc, 3 * NCH);
+
+    // starts and reserved opcodes mixed, back to back and with short gaps
+    bound_case_init(bc, "mixed");
+    for (int r = 0; r < 4; r++) begin
+      timed_t cmds[$];
+      order.shuffle();
+      foreach (order[i]) begin
+        timed_t t;
+        t.chan   = order[i];
+        t.op     = (i % 3 == 1 || $urandom_range(0, 3) == 0) ? reserved_op() : track_op();
+        t.serial = 0;
+        t.gap    = (r < 2) ? 0 : $urandom_range(0, 20);
+        cmds.push_back(t);
+      end
+      bound_round(cmds, bc);
+    end
+    bound_summary(bc, 4 * NCH);
+
+    // random channels, order and gaps, with the NCO answer at its bound or random in alternate rounds
+    bound_case_init(bc, "random");
+    total = 0;
+    for (int r = 0; total < 200; r++) begin
+      timed_t cmds[$];
+      int size;
+      order.shuffle();
+      size = $urandom_range(12, NCH);
+      nco_rsp_wait = (r % 2 == 0) ? NCO_RSP_BOUND - 2 : -1;
+      for (int i = 0; i < size; i++) begin
+        timed_t t;
+        t.chan   = order[i];
+        t.op     = track_op();
+        t.serial = 0;
+        t.gap    = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 45);
+        cmds.push_back(t);
+      end
+      bound_round(cmds, bc);
+      total += size;
+    end
+    bound_summary(bc, 200);
+
+    stream_ready = 0;
+    nco_ready    = 0;
+    nco_rsp_wait = -1;
+  endtask
+
   // RECORDS WITH THE STREAM HELD OFF
   task automatic test_records();
     int tags[$];
@@ -1719,6 +2138,7 @@ module tb;
     rst_n = 1;
     hold_stream = 0;
     rx_words.delete();
+    rx_cycles.delete();
     rx_start.delete();
     rx_next_seq = 0;
     repeat (3) begin
@@ -2710,6 +3130,7 @@ module tb;
       "code_gate":           fork test_code_gate(); join
       "cmd_strobes":         fork test_cmd_strobes(); join
       "sec_wipe":            fork test_sec_wipe(); join
+      "eval_bound":          fork test_eval_bound(); join
       default: begin
         errors++;
         $error("unknown scenario %s", scenario);

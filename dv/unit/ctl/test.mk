@@ -1,5 +1,5 @@
 TESTS += ctl ctl-no-acq ctl-time-capture ctl-event-drops ctl-cancel-commit ctl-handoff-late ctl-code-gate \
-         ctl-cmd-strobes ctl-tload-acq ctl-tload-start ctl-sec-wipe
+         ctl-cmd-strobes ctl-tload-acq ctl-tload-start ctl-sec-wipe ctl-eval-bound
 
 CTL_SOURCES := -F $(RTL_DIR)/common/common.f -F $(RTL_DIR)/ctl/ctl.f \
                $(SIM_MACROS) $(ROOT)/dv/bind/lao_ctl_chk.sv $(ROOT)/dv/bind/lao_ctl_cov.sv \
@@ -31,7 +31,8 @@ test-ctl-no-acq:
 # Scenarios of the same testbench chosen by +scenario, two seeds each in the simulator.
 CTL_SCENARIOS := time-capture:time_capture event-drops:event_drops cancel-commit:cancel_meets_commit \
                  handoff-late:handoff_late code-gate:code_gate cmd-strobes:cmd_strobes \
-                 tload-acq:tload_acq tload-start:tload_start sec-wipe:sec_wipe
+                 tload-acq:tload_acq tload-start:tload_start sec-wipe:sec_wipe \
+                 eval-bound:eval_bound
 
 # ctl_scenario(TEST,SCENARIO)
 define ctl_scenario
