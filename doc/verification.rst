@@ -718,7 +718,7 @@ Directed scenarios
 The scenarios reuse the harness of their unit test (bus drivers, behavioural neighbours and the
 reference model) and add their own sequence.
 
-``tb_ctl.sv`` has nine. The receiver time starts 512 samples before a carry into its upper word.
+``tb_ctl.sv`` has ten. The receiver time starts 512 samples before a carry into its upper word.
 
 * ``time-capture``: ``TIME_LO`` and ``TIME_HI`` must read as one 64-bit time taken at the
   ``TIME_LO`` read, also across the carry into the upper word, and ``TIME_HI`` must not move between
@@ -746,6 +746,17 @@ reference model) and add their own sequence.
   until a dump of the channel's generation carries the wipe. A retune or mode change that drops the
   sync update must keep the flag at 0 and stage its loop settings with no secondary phase supplied.
   Stale-generation dumps, releases, restarts and a start with the phase supplied are checked too.
+* ``eval-bound``: commands are written to empty queues one channel at a time, on all 24 channels as
+  fast as the bus takes them, as a mix of starts and reserved opcodes, and in random order with
+  random gaps. Each must be evaluated within 17 + 14 (N - 1) cycles of reaching its head, a start at
+  its NCO start request and a rejection at its status record on the stream. The stream is held ready
+  and the NCO answers 8 cycles after it takes a request (after 2 to 8 cycles in alternate rounds of
+  the random case). The time is counted from the write response, because the specification gives no
+  latency from the write to the queue head. N counts the channels waiting at some cycle from the
+  write's acceptance to its response, and those whose commands reached their heads later but were
+  evaluated first. The bus takes one write every four cycles and the evaluator serves channels while
+  they are written, so the 24 channels never all wait at once and the 339-cycle limit is only
+  checked on the last command of each round of 24.
 
 ``tb_acq.sv`` has four besides the search of ``test-acq``.
 
