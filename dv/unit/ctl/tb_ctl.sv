@@ -2395,6 +2395,169 @@ module tb;
     end
   endtask
 
+  // LOADED SAMPLE AROUND A HANDOFF
+  // The NCO model issues the loaded sample in cycle P = T + d, T being the cycle in which control
+  // takes a detection whose handoff sample lies 100,000 samples ahead. The jump of 2^40 puts that
+  // sample far behind the loaded time, so a lead measured against it is late. No TIME_LOAD write is
+  // made, so the acquire's own time-load rule never applies.
+  //
+  //   d        outcome                              rule
+  //   -3..-1   failed, reason 8, no start request   the lead is taken against the time of cycle T,
+  //                                                 which is already the loaded time (Commands,
+  //                                                 handoff rule, and Where requests meet, a start
+  //                                                 checked after the loaded sample is issued)
+  //   0        failed, reason 8, no start request   in cycle P the counter already holds the loaded
+  //                                                 time plus one (Datapath arithmetic, Slot
+  //                                                 sequencer and receiver time), so as above
+  //   1..6     failed, reason 7                     the lead was checked under the old time. A
+  //                                                 start not armed when the sample passes the
+  //                                                 channel's slot fails with nothing requested
+  //                                                 (Where requests meet, a start being decided),
+  //                                                 and one armed by then is dropped by the NCO
+  //                                                 unit (an armed start)
+  //   every d  exactly one completion, the acquisition record with the result's time, the channel
+  //            IDLE, nothing armed or running after the load, CPL_COUNT and ACQ_COUNT up by one
+  //
+  // The specification gives no cycle count from the take to the start request, so for d of 1 to 6
+  // both sides are accepted: no request, or one request taken no later than cycle P + slot. A
+  // request taken after that cycle was armed under the old time after the sweep and fails the case.
+  task automatic tload_at_handoff(int c, int d);
+    int tag;
+    int requested;
+    int at;
+    int starts;
+    int code;
+    int reason;
+    int expect_reason;
+    bit late;
+    logic [31:0] count;
+    logic [31:0] searches;
+    logic [31:0] v;
+    longint unsigned release_at;
+
+    late = d <= 0;
+    expect_reason = late ? RSN_HANDOFF_LATE : RSN_TIME_LOAD;
+    acq_outcome = 0;
+    acq_time_mode = 0;
+    acq_time_at = time_now + 64'd100000;
+    starts = start_requests(c);
+    rd(base(c) + R_CPL_COUNT, count);
+    rd(R_ACQ_COUNT, searches);
+    load_escaped[c] = 0;
+    load_pulse_at = 0;
+    load_jump = 64'h0000_0100_0000_0000;
+    nco_ready = 1;
+    acq_hold_ch[c] = 1;
+    acq_req_at[c] = 0;
+    command(c, OP_ACQUIRE, tag);
+    while (acq_req_at[c] == 0) @(posedge clk);
+    @(posedge clk);
+    acq_ch[c].res_in = 0;
+    take_chan = -1;
+
+    // result offered in release_at + 1, taken there, loaded sample in release_at + 1 + d
+    #1;
+    release_at = cycle + 6;
+    load_cycle = release_at + 1 + longint'(d);
+    while (cycle < release_at) begin
+      @(posedge clk);
+      #1;
+    end
+    #1;
+    acq_hold_ch[c] = 0;
+    while (cycle <= load_cycle + 4 || cycle <= release_at + 8) @(posedge clk);
+    load_cycle = 0;
+
+    `CHECK(take_chan == c, $sformatf("channel %0d: result never taken", c))
+    `CHECK(load_pulse_at != 0, $sformatf("channel %0d d %0d: no loaded sample", c, d))
+    `CHECK(longint'(load_pulse_at) - longint'(take_cycle) == longint'(d), $sformatf(
+           "channel %0d: loaded sample %0d cycles after the take, meant %0d", c,
+           longint'(load_pulse_at) - longint'(take_cycle), d))
+    `CHECK(handoff_due(take_time_at, take_now) == !late, $sformatf(
+           "channel %0d d %0d: lead 0x%0h at the take", c, d, take_time_at - take_now))
+
+    // completion
+    at = -1;
+    for (int n = 0; n < 4000 && at == -1; n++) begin
+      at = find_status(c, tag);
+      if (at == -1) @(posedge clk);
+    end
+    code   = -1;
+    reason = -1;
+    `CHECK(at >= 0, $sformatf("channel %0d d %0d: %s", c, d,
+                              at == -1 ? "no completion" : "two completions"))
+    if (at >= 0) begin
+      code   = int'(rx_words[at+1][15:12]);
+      reason = int'(rx_words[at+1][19:16]);
+      `CHECK(code == CPL_FAILED && reason == expect_reason && rx_words[at+1][11:8] == OP_ACQUIRE,
+             $sformatf("channel %0d d %0d: completion %0d reason %0d, expected %0d %0d", c, d,
+                       code, reason, CPL_FAILED, expect_reason))
+    end
+    wait_cycles(100);
+    `CHECK(find_status(c, tag) == at, $sformatf("channel %0d d %0d: second completion", c, d))
+
+    // start request and NCO model
+    requested = start_requests(c) - starts;
+    if (late) begin
+      `CHECK(requested == 0, $sformatf("channel %0d d %0d: start requested for a late handoff", c,
+                                       d))
+    end else begin
+      `CHECK(requested <= 1, $sformatf("channel %0d d %0d: %0d start requests", c, d, requested))
+      `CHECK(!load_escaped[c], $sformatf(
+             "channel %0d d %0d: start taken %0d cycles after the loaded sample, slot %0d", c, d,
+             longint'(nco_req_at[c]) - longint'(load_pulse_at), c % SLOTS))
+    end
+    `CHECK(!nco_ch[c].armed && !nco_ch[c].running,
+           $sformatf("channel %0d d %0d: NCO armed %0d running %0d after the load", c, d,
+                     nco_ch[c].armed, nco_ch[c].running))
+
+    // registers
+    rd(base(c) + R_STATE, v);
+    `CHECK(v[1:0] == ST_IDLE, $sformatf("channel %0d d %0d: state %0d", c, d, v[1:0]))
+    rd(base(c) + R_LAST_STATUS, v);
+    `CHECK(v == {12'h0, 4'(expect_reason), 4'(CPL_FAILED), 4'(OP_ACQUIRE), 8'(tag)},
+           $sformatf("channel %0d d %0d: LAST_STATUS 0x%0h", c, d, v))
+    rd(base(c) + R_CPL_COUNT, v);
+    `CHECK(v == count + 1, $sformatf("channel %0d d %0d: CPL_COUNT %0d, expected %0d", c, d, v,
+                                     count + 1))
+    rd(R_ACQ_COUNT, v);
+    `CHECK(v == searches + 1, $sformatf("ACQ_COUNT %0d, expected %0d", v, searches + 1))
+
+    // acquisition record
+    at = -1;
+    for (int n = 0; n < 2000 && at < 0; n++) begin
+      at = find_acq_record(c, tag);
+      if (at < 0) @(posedge clk);
+    end
+    `CHECK(at >= 0, $sformatf("channel %0d d %0d: acquisition record missing", c, d))
+    if (at >= 0) begin
+      `CHECK(rx_words[at+1] == take_time_at && rx_words[at+4][56] && !rx_words[at+4][57],
+             $sformatf("channel %0d d %0d: acquisition record", c, d))
+    end
+
+    $display("handoff load on channel %0d, d %0d: completion %0d reason %0d, start request %s", c,
+             d, code, reason, requested == 0 ? "none" : $sformatf(
+             "taken %0d cycles from the loaded sample", longint'(nco_req_at[c]) -
+             longint'(load_pulse_at)));
+
+    // a start that escaped the load is running, and the next case needs the channel IDLE
+    rd(base(c) + R_STATE, v);
+    if (v[1:0] != ST_IDLE) begin
+      nco_ready = 0;
+      command(c, OP_RELEASE, at);
+      expect_cpl(c, at, OP_RELEASE, CPL_DONE, RSN_NONE);
+    end
+    nco_ready = 0;
+    load_pulse_at = 0;
+  endtask
+
+  task automatic test_tload_handoff();
+    for (int c = 21; c < 21 + SLOTS; c++) begin
+      stage_start(c);
+      for (int d = -3; d <= 6; d++) tload_at_handoff(c, d);
+    end
+  endtask
+
   // Two searches in flight, the second held as if it waited for the engine, and a third acquire
   // handed over after the load.
   task automatic tload_two_searches();
@@ -2445,6 +2608,7 @@ module tb;
     tload_mid_search(c, 0, 1'b1);
     for (int d = -2; d <= 2; d++) tload_at_request(c, d);
     for (int d = -1; d <= 2; d++) tload_at_take(c, d);
+    test_tload_handoff();
     tload_two_searches();
   endtask
 
