@@ -12,7 +12,8 @@ module lao_ctl_chan
     // EVALUATOR
     input logic here,
     input action_e action,
-    input logic tload_fail,  // a loaded sample fails the start or handoff of this action
+    input logic start_fail,  // the start or handoff of this action fails instead
+    input logic [3:0] start_fail_reason,
     input logic acq_req_ready,
     input logic acq_cancel_ready,
     input action_arg_t arg,
@@ -220,11 +221,6 @@ module lao_ctl_chan
               stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_NO_DETECTION, time_now));
           hit_cpl = 1'b1;
         end
-        A_RES_LATE: begin
-          next =
-              stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_HANDOFF_LATE, time_now));
-          hit_cpl = 1'b1;
-        end
         A_RES_TLOAD: begin
           next = stop(complete(next, next.fl_op, next.fl_tag, CPL_FAILED, RSN_TIME_LOAD, time_now));
           hit_cpl = 1'b1;
@@ -337,27 +333,27 @@ module lao_ctl_chan
   logic commit_act;
   logic commit_hold;
 
-  // A start or a handoff failed by a loaded sample completes in place of the action. Neither
-  // channel is in a state that the events of the cycle complete or run, so the failure is laid
-  // over the context stepped without the action.
-  ctx_t next_tload;
-  logic tload_here;
+  // A failed start or handoff completes in place of the action. Neither channel is in a state
+  // that the events of the cycle complete or run, so the failure is laid over the context
+  // stepped without the action.
+  ctx_t next_fail;
+  logic fail_here;
 
-  assign tload_here = here && tload_fail;
+  assign fail_here = here && start_fail;
 
   always_comb begin
     step(1'b1, next_act, cpl_act, lock_act, commit_act);
     step(1'b0, next_hold, cpl_hold, lock_hold, commit_hold);
     if (action == A_HANDOFF) begin
-      next_tload = stop(complete(next_hold, ctx.fl_op, ctx.fl_tag, CPL_FAILED, RSN_TIME_LOAD,
-                                 time_now));
+      next_fail = stop(complete(next_hold, ctx.fl_op, ctx.fl_tag, CPL_FAILED, start_fail_reason,
+                                time_now));
     end else begin
-      next_tload = complete(next_hold, arg.op, arg.tag, CPL_FAILED, RSN_TIME_LOAD, time_now);
+      next_fail = complete(next_hold, arg.op, arg.tag, CPL_FAILED, start_fail_reason, time_now);
     end
-    next_tload.cpl_count = cpl_count_inc;
+    next_fail.cpl_count = cpl_count_inc;
 
-    if (tload_here) begin
-      stepped    = next_tload;
+    if (fail_here) begin
+      stepped    = next_fail;
       cpl_hit    = 1'b1;
       lock_hit   = lock_hold;
       commit_hit = commit_hold;

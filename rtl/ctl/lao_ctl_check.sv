@@ -19,7 +19,7 @@ module lao_ctl_check
     input logic    [   TIME_W-1:0]               time_now,
 
     output logic out_valid,
-    output logic range_ok
+    output logic range_ok  // from out_valid until the next check
 );
 
   localparam logic [LEN_W-1:0] MAX_LEN = LEN_W'(16384);

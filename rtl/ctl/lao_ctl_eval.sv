@@ -100,7 +100,7 @@ module lao_ctl_eval
   logic      [       3:0] action_code;
   logic      [       3:0] action_reason;
   acq_res_t               res_q;
-  logic                   res_on_time;  // the handoff sample can still be armed
+  logic      [TIME_W-1:0] res_lead_q;  // handoff sample less the time at the result
   logic                   res_tload_q;  // a time load met the search of the result
 
   function automatic logic [1:0] track_mode(input logic [OP_W-1:0] op);
@@ -221,9 +221,12 @@ module lao_ctl_eval
   logic      [1:0] arm_mode;
   logic            accept;  // the decision starts a request
   logic            res_match;  // the result answers the acquire in flight
+  logic            res_on_time;  // the handoff sample can still be armed
   logic            handoff;  // the result hands the channel off
   ev_state_e       ev_next;  // next state of a busy evaluator, IDLE from IDLE
   ev_state_e       ev_state_d;
+
+  assign res_on_time = lead_in_window(res_lead_q);
 
   assign arm_mode = (entry_q.op == OP_RETUNE) ? cur_ctx_q.mode : track_mode(entry_q.op);
   assign accept = !reserved && !illegal && !no_engine && !is_release && range_ok;
@@ -454,14 +457,16 @@ module lao_ctl_eval
   // state, from the values that the state's own registers take on that edge, so that its decode
   // in every channel context starts from flops. An action that waits for an answer or a ready is
   // applied by the channel in the cycle of that answer, which keeps the answer's own compare off
-  // the decode. A loaded sample issued in the cycle of a start's decision or of a handoff fails
-  // the command instead; the pulse only selects that failure in the context (tload_fail).
+  // the decode. A start or handoff that a loaded sample issued in its own cycle fails, and a
+  // handoff whose sample is no longer in the lead window, are planned as the start or handoff;
+  // the failure only selects a completion in the context (start_fail), late in the cycle.
   action_e       action_d;
   logic    [3:0] action_code_d;
   logic    [3:0] action_reason_d;
   action_e       res_action_d;  // action of a result taken in this cycle
   logic          stale_seen_d;  // a loaded sample was issued since the check of a start
-  logic          tload_fail;
+  logic          start_fail;
+  logic    [3:0] start_fail_reason;
 
   assign stale_seen_d = !is_acquire_d && !running_q && (tload_seen || tload_issued);
 
@@ -527,7 +532,10 @@ module lao_ctl_eval
     end
   end
 
-  assign tload_fail = tload_issued && ((action == A_ARM && !running_q) || action == A_HANDOFF);
+  assign start_fail = (action == A_ARM && !running_q && tload_issued) ||
+                      (action == A_HANDOFF && (!res_on_time || tload_issued));
+  assign start_fail_reason = (action == A_HANDOFF && !res_on_time) ? RSN_HANDOFF_LATE :
+                                                                      RSN_TIME_LOAD;
 
   // CODE WRITE GATE
   // A channel's gate closes in the cycle its command evaluation begins and stays closed while the
@@ -571,7 +579,8 @@ module lao_ctl_eval
         .rst_n           (rst_n),
         .here            (cur == CHAN_W'(c)),
         .action          (action),
-        .tload_fail      (tload_fail),
+        .start_fail      (start_fail),
+        .start_fail_reason(start_fail_reason),
         .acq_req_ready   (acq_req_ready),
         .acq_cancel_ready(acq_cancel_ready),
         .arg             (arg),
@@ -686,12 +695,10 @@ module lao_ctl_eval
     logic [MAX_CHANNELS-1:0] acq_tload_all;
     logic [MAX_CHANNELS-1:0] acq_live_all;
     logic                    res_tload;
-    logic                    res_lead_ok;
 
     assign acq_tload_all = MAX_CHANNELS'(acq_tload_next);
     assign acq_live_all  = MAX_CHANNELS'(acq_live);
     assign res_tload     = acq_tload_all[acq_res.chan];
-    assign res_lead_ok  = lead_in_window(time_difference(acq_res.time_at, time_now));
 
     always_comb begin
       res_action_d = A_NONE;
@@ -699,7 +706,6 @@ module lao_ctl_eval
         if (acq_res.range_err) res_action_d = A_RES_REJECT;
         else if (res_tload) res_action_d = A_RES_TLOAD;
         else if (!acq_res.detected) res_action_d = A_RES_FAIL;
-        else if (!res_lead_ok) res_action_d = A_RES_LATE;
         else res_action_d = A_HANDOFF;
       end
     end
@@ -707,7 +713,7 @@ module lao_ctl_eval
     always_ff @(posedge clk) begin
       if (take_res) begin
         res_q       <= acq_res;
-        res_on_time <= res_lead_ok;
+        res_lead_q  <= time_difference(acq_res.time_at, time_now);
         res_tload_q <= res_tload;
         acq_rec     <= acq_res;
         acq_rec_gen <= ctx[acq_res.chan].gen;
@@ -716,7 +722,7 @@ module lao_ctl_eval
   end else begin : g_no_acq_rec
     assign res_action_d = A_NONE;
     assign res_q        = '0;
-    assign res_on_time  = 1'b0;
+    assign res_lead_q   = '0;
     assign res_tload_q  = 1'b0;
     assign acq_rec      = '0;
     assign acq_rec_gen  = '0;

@@ -256,7 +256,6 @@ package lao_ctl_pkg;
     A_CANCEL_RESOLVE,   // cancel answered
     A_RES_REJECT,
     A_RES_FAIL,
-    A_RES_LATE,
     A_HANDOFF,
     A_RES_TLOAD         // result of a search that a time load met
   } action_e;
