@@ -66,6 +66,10 @@ module lao_ctl_chk
     input lao_ctl_pkg::wait_e                  rsp_kind,
     input logic                                visit,
     input logic                   [CHAN_W-1:0] visit_chan,
+    input logic                                head_req,
+    input logic                   [CHAN_W-1:0] head_chan,
+    input logic                                head_read,
+    input logic                   [CHAN_W-1:0] head_read_chan,
 
     // CODE OWNERSHIP
     input logic [NUM_CH-1:0] code_idle,
@@ -424,6 +428,18 @@ module lao_ctl_chk
                      visit && visit_chan == CHAN_W'(c) |-> queue_count[c] != '0)
     else $error("channel %0d: visited with an empty command queue", c);
   end
+
+  // The queue reads a head one cycle after it is asked for. A head is asked for only in a queue
+  // that holds a command, and the entry the evaluator checks is the head of its own channel.
+  a_head_of_filled_queue:
+  assert property (@(posedge clk) disable iff (!rst_n) head_req |-> queue_count[head_chan] != '0)
+  else $error("channel %0d: head asked for in an empty command queue", head_chan);
+
+  a_entry_from_own_head:
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ev_state == lao_ctl_pkg::EV_ENTRY |->
+                   $past(head_read) && $past(head_read_chan) == eval_cur)
+  else $error("channel %0d: entry taken without a read of its head", eval_cur);
 
   // A loaded sample issued while a start is being decided, after its check read time_now, must
   // keep the start from reaching the NCO unit.

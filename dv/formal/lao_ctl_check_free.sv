@@ -22,8 +22,20 @@ module lao_ctl_check
 );
 
   // The harness drives the receiver time freely in every cycle, so two of its bits serve as a
-  // free verdict.
-  assign out_valid = time_now[0];
-  assign range_ok  = time_now[1];
+  // free verdict and its delay. As in the checks themselves, each check gives one verdict, which
+  // holds until the next one; the evaluator relies on that when it registers the action of its
+  // decision.
+  logic pending;
+  logic held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pending <= 1'b0;
+    else if (in_valid) pending <= 1'b1;
+    else if (out_valid) pending <= 1'b0;
+    held <= range_ok;
+  end
+
+  assign out_valid = pending && time_now[0];
+  assign range_ok  = out_valid ? time_now[1] : held;
 
 endmodule

@@ -129,12 +129,15 @@ module lao_ctl_cmdq_fv
 
   // ENVIRONMENT
   // The register block refuses a CMD write to a full queue, and channel numbers stay in range.
+  // The evaluator asks only for the head of a queue that holds a command, because its pick needs
+  // one; its checker asserts that. The head of an empty queue is the word of the next push.
   always_comb begin
     if (rst_n) begin
       assume (32'(push_chan) < NUM_CH);
       assume (32'(head_chan) < NUM_CH);
       assume (32'(pop_chan) < NUM_CH);
       assume (!push_valid || ref_count[push_chan] < QCNT_W'(QUEUE_DEPTH));
+      assume (!head_req || ref_count[head_chan] != '0);
     end
   end
 

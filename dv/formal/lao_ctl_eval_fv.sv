@@ -232,6 +232,11 @@ module lao_ctl_eval_fv
     assert property (@(posedge clk)
         !rst_n || !queue_pop || queue_pop_chan != CHAN_W'(c) || queue_count[c] != '0);
 
+    // a head is asked for only in a queue that holds a command, as the queue's proof assumes
+    a_head_of_filled_queue :
+    assert property (@(posedge clk)
+        !rst_n || !queue_head_req || queue_head_chan != CHAN_W'(c) || queue_count[c] != '0);
+
     // INDUCTION HELPERS
     a_queue_at_most_four :
     assert property (@(posedge clk) !rst_n || queue_count[c] <= QCNT_W'(QUEUE_DEPTH));
