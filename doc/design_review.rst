@@ -314,3 +314,46 @@ out again with the blocks it touches.
      - The false path is removed, so every port of the front end is timed with its minimum and
        maximum delays, and each block's synthesis and layout read the constraints of its own IP.
      - ``make pnr-ifm``, ``make pnr-ifm_min``
+
+Review of the control evaluator's timing
+----------------------------------------
+
+The command queue now reads its head from a registered address, asked for one cycle ahead, and the
+evaluator registers the action of each state on entry into it. These cases were worked through the
+new pipeline before the figures were taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The head of a channel is asked for in the cycle in which the evaluator pops that channel.
+       The address holds the old head, and when the pop empties the queue, or the queue was full,
+       that word is the one the next push writes, possibly in the cycle of the read.
+     - high
+     - The queue drops a head request that comes with a pop of its channel. A visit that finds no
+       read of its own head spends one cycle in ``EV_READ``; the evaluation bound is unchanged.
+     - ``ctl_cmdq`` proof (``a_no_read_after_pop``, ``a_read_from_filled_queue``), the control
+       checker's ``a_head_of_filled_queue`` and ``a_entry_from_own_head``,
+       ``test-ctl-eval-bound``
+   * - The action of a decision is planned in the last cycle of the range checks from the verdict
+       of that cycle. If the verdict could change before the decision, the completion and the
+       request would disagree: the evaluator proof, with a stand-in that gave a new verdict in any
+       cycle, found an acquire both rejected and sent to the engine.
+     - high
+     - The range checks give one verdict per check and hold it until the next, and the decision
+       reads the same held verdict; the stand-in of the proof now does the same.
+     - ``ctl_eval`` proof
+   * - A loaded sample issued in the cycle of a start's decision or of a handoff. The action is
+       planned a cycle earlier and cannot see the pulse.
+     - high
+     - The action is planned as the start or handoff, and the pulse selects a time-load failure in
+       the channel's context in the same cycle. A handoff whose sample has left the lead window is
+       failed the same way, from the registered lead, so the subtraction of the lead stays
+       between the result port and a register.
+     - ``test-ctl-tload-start``, ``test-ctl-tload-acq`` (the pulse from 3 cycles before to 6 after
+       the take), ``test-ctl-handoff-late``, ``test-top-review-tload-acq``,
+       ``test-top-review-tload-start``

@@ -53,9 +53,12 @@ A failed, undecided or timed-out task fails the target. Each task keeps its log 
    * - ``ctl_cmdq``
      - ``lao_ctl_cmdq``, 3 channels of 4 entries
      - Every count equals a reference count and never exceeds 4, and a pop of an empty queue is
-       ignored. The tracked entry is read back unchanged at its queue head once every entry ahead
-       of it has been popped, whatever the other channels do.
-     - No push to a full queue, and channel numbers below the channel count.
+       ignored. Every head read that the queue issues follows a request for that channel in the
+       cycle before, is of a queue that holds an entry, and is dropped when the request came with
+       a pop of its channel. The tracked entry is read back unchanged at its queue head once every
+       entry ahead of it has been popped, whatever the other channels do.
+     - No push to a full queue, channel numbers below the channel count, and a head asked for only
+       in a queue that holds an entry (the evaluator proof and the control checker assert that).
    * - ``nco_rsp``
      - ``lao_nco``, 1 engine
      - Every answer follows a request. Answers come in request order, each with its request's
@@ -78,9 +81,11 @@ A failed, undecided or timed-out task fails the target. Each task keeps its log 
      - No completion without a command, at most one command open per channel, an open command is
        always held by its channel or by the evaluator, and no pop from an empty queue. Together
        these give exactly one completion per accepted command. A search met by a time load is
-       failed with reason 7 and never handed off. The cover task reaches rejected, superseded and
-       release completions.
-     - Queues and the range-check verdict are free.
+       failed with reason 7 and never handed off. A head is asked for only in a queue that holds a
+       command. The cover task reaches rejected, superseded and release completions, and a visit
+       that reads its head in the extra cycle.
+     - Queues, head reads and the range-check verdict are free; a verdict comes once per check and
+       holds until the next, as in the range checks.
    * - ``trk_queue``
      - ``lao_trk_queue``, depth 4
      - A tracked dump written by the correlator side leaves the loop queue exactly once and in
@@ -738,7 +743,10 @@ reference model) and add their own sequence.
   even into a full queue.
 * ``tload-acq``: time loads in mid-search with and without a detection, with the handoff also late,
   on both sides of each cycle limit, and with two searches in flight. Each acquire met by a load
-  must fail with reason 7, arm nothing and still send its record.
+  must fail with reason 7, arm nothing and still send its record. The loaded sample is also placed
+  3 cycles before to 6 cycles after the take of a detected, on-time result, on a channel of each
+  slot: up to the take the lead is judged against the new time and the handoff fails as late
+  (reason 8), after it the handoff fails with reason 7, and nothing stays armed.
 * ``tload-start``: the time-load report is swept across the span from a start's check to its NCO
   request on a channel of each slot. A start overtaken by the load must fail with reason 7 and
   send no request. The slot 0 case of a load in the request's own cycle fails (known issues).
@@ -916,7 +924,7 @@ survivors.
      - killed
    * - ``acq-005``
      - control
-     - ``acq/lao_acq.sv:122``
+     - ``acq/lao_acq.sv:124``
      - ``test-acq-mut``
      - killed
    * - ``acq-006``
@@ -941,12 +949,12 @@ survivors.
      - killed
    * - ``ctl-004``
      - control
-     - ``ctl/lao_ctl_eval.sv:313``
+     - ``ctl/lao_ctl_eval.sv:339``
      - ``test-ctl-mut``
      - killed
    * - ``ctl-005``
      - control
-     - ``ctl/lao_ctl_chan.sv:191``
+     - ``ctl/lao_ctl_chan.sv:194``
      - ``test-ctl-cancel-commit-mut``
      - killed
    * - ``ctl-006``
@@ -966,12 +974,12 @@ survivors.
      - killed
    * - ``ctl-009``
      - control
-     - ``ctl/lao_ctl_eval.sv:634``
+     - ``ctl/lao_ctl_eval.sv:685``
      - ``test-ctl-tload-acq-mut``
      - killed
    * - ``ctl-010``
      - control
-     - ``ctl/lao_ctl_eval.sv:225``
+     - ``ctl/lao_ctl_eval.sv:235``
      - ``test-ctl-tload-acq-mut``
      - killed
 
