@@ -139,8 +139,10 @@ captured or read.
    * - ``A >= 32 * L``
      - the bin correction of the handoff could reach L
 
-In the block only the last four conditions can hold, because control rejects an acquire that
-fails one of the others before it sends a request (interface specification, Parameter classes).
+In the block only the last five conditions (from A >= R on) can hold. The channel always lies in
+the build, because a channel beyond it has no registers, and control rejects an acquire that fails
+the code length, start phase, secondary index or reserved encoding check before it sends a request
+(interface specification, Registers and Parameter classes).
 
 The two rate checks bound the code rate of every bin to ``0 < R - A <= R_b <= R + A`` and
 ``Rd_b < 2^32``. The decimated rate therefore fits the 32-bit rate word of the replay code NCO, whose
