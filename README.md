@@ -149,7 +149,7 @@ otherwise.
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; at release length (5 steps of 4 ms) 1 of 50 batches ended, detected with the signal and not without it, bit-exact (Known issues) | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
 | synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
-| gate level | the synthesized intake and reduced-build (180,382 cells) netlists leave reset from X with every control output known and pass their register test; the reduced build was run again on this revision, the intake netlist, whose RTL is unchanged, was not | `make gate-sim` |
+| gate level | the synthesized intake and reduced-build (183,193 cells) netlists leave reset from X with every control output known and pass their register test; the reduced build was run again on this revision, the intake netlist, whose RTL is unchanged, was not | `make gate-sim` |
 
 ### Synthesis and layout
 
@@ -164,11 +164,11 @@ second the synthesis tool's estimate of the layout.
 | nco | +168.3 ps | +14.0 ps | 155,651 | 46,304 | 0 |
 | rep | +116.9 ps | +59.0 ps | 197,578 | 39,848 | 24 |
 | corr | +51.2 ps | +24.0 ps | 230,614 | 60,455 | 0 |
-| trk | +190.0 ps | +185.0 ps | 56,910 | 16,169 | 59 |
+| trk | +243.8 ps | +237.0 ps | 57,472 | 16,359 | 60 |
 | acq | +31.9 ps | +47.0 ps | 113,686 | 24,579 | 34 |
-| ctl | -346.8 ps | +14.0 ps | 159,497 | 33,256 | 34 |
-| default build | -370.2 ps | +6.0 ps | 915,954 | 219,247 | 151 |
-| reduced build | +36.6 ps | +31.0 ps | 180,382 | 49,292 | 87 |
+| ctl | +120.2 ps | +25.0 ps | 160,268 | 33,272 | 34 |
+| default build | -81.2 ps | +0.0 ps | 925,486 | 219,252 | 151 |
+| reduced build | +85.5 ps | +37.0 ps | 183,193 | 49,300 | 87 |
 
 Layout runs at both corners (slow and fast). The NCO, replica, correlator, loop and control blocks
 are built with one engine, the acquisition engine at full size, `cmdq` is the command queue of
@@ -180,16 +180,16 @@ netlists of each block are proved equal to the RTL.
 | intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
 | nco | +712.9 ps / +2.8 ps | +1184.0 ps / +9.1 ps | 0 | 0 | 73,064 | proved | proved |
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
-| trk | +421.1 ps / +55.5 ps | +1055.0 ps / +16.3 ps | 0 | 0 | 246,629 | proved | proved |
+| trk | +372.0 ps / +66.0 ps | +1054.3 ps / +18.1 ps | 0 | 0 | 248,100 | proved | proved |
 | acq | +502.7 ps / +45.8 ps | +894.9 ps / +4.7 ps | 0 | 0 | 682,114 | proved | proved |
-| ctl | +298.0 ps / +22.2 ps | +861.7 ps / +6.6 ps | 0 | 0 | 174,053 | proved | proved |
-| cmdq | +896.6 ps / +26.2 ps | +1217.7 ps / +9.1 ps | 0 | 0 | 18,844 | proved | proved |
-| reduced | +438.8 ps / +67.1 ps | +876.2 ps / +15.5 ps | 0 | 0 | 648,252 | proved | proved |
+| ctl | +279.6 ps / +29.5 ps | +863.8 ps / +7.0 ps | 0 | 0 | 174,236 | proved | proved |
+| cmdq | +967.6 ps / +21.9 ps | +1219.6 ps / +9.7 ps | 0 | 0 | 20,193 | proved | proved |
+| reduced | +429.9 ps / +65.2 ps | +921.4 ps / +10.6 ps | 0 | 0 | 652,016 | proved | proved |
 
 Every figure of these two tables is of the final RTL of this revision, from `make figures`. The
-rows of ctl, acq, the default and the reduced build were measured again on it, and the other rows
-are of units whose RTL did not change. The replica block has no layout on this RTL (see the known
-issues).
+rows of ctl, trk, cmdq, the default and the reduced build were measured again on it, and the other
+rows are of units whose RTL did not change. The replica block has no layout on this RTL (see the
+known issues).
 
 ## Known issues
 
@@ -219,30 +219,24 @@ or hang is known in the RTL since the faults of the review at the ports were men
 - The model run of 1,000 trials of each kind at 5 steps (`make model-acq-curve ACQ_CURVE_STEPS=5
   MODEL_JOBS=3`) had not finished either. After about 900 of its 1,000 pairs it counted 876
   detections (97.3 %) and 1 false detection (0.1 %).
-- Synthesis misses the clock in two runs of the final RTL, and the 100 ps margin that the spread
-  of runs calls for was not reached. Control at full size misses by 346.8 ps (`make synth-units`)
-  and the default build by 370.2 ps (`make synth`) with ideal clocks, both from the evaluator's
-  channel contexts through the command queue pick to the read address of the queue's register
-  files. That net drives the address pins of twelve macros from one gate, and its slope before
-  buffering makes most of the miss (the layout estimate gives +14 ps and +6 ps). It became longer
-  when the queue moved from six 128 x 64 register files to twelve 64 x 64 ones. On release 1.0
-  the same paths missed by 234.2 ps and 150.7 ps. The mends of this revision do not lie on them,
-  and runs of the same RTL have moved by 100 to 200 ps. Control at one engine meets by 18.5 ps
-  (`make synth-ctl`), and its layout meets setup by 298.0 ps. The acquisition engine (+31.9 ps),
-  the correlator (+51.2 ps) and the reduced build (+36.6 ps) meet the clock by less than 100 ps.
-  No path was pipelined or restructured, so the loop divider, the channel contexts and the
-  evaluator paths into the interrupt status remain as they were.
+- Synthesis of the default build misses the clock by 81.2 ps with ideal clocks (`make synth`), in
+  the first stage of the acquisition engine's search multiplier (`lao_acq_mul`, from the operand
+  magnitudes through the partial products), where single nets drive 15 to 26 gates before
+  buffering; the layout estimate gives +0 ps. The engine alone meets by 31.9 ps
+  (`make synth-full-acq`, whose RTL did not change). Control meets at full size by 120.2 ps
+  (`make synth-units`) and at one engine by 104.3 ps (`make synth-ctl`), and no control path is
+  among the default build's failing endpoints. Synthesis is repeatable: the same RTL, tools and
+  script give the same figure. A change anywhere in a build can still move a path that has little
+  margin by 100 ps or more, because the whole build is mapped and sized together: with the same
+  acquisition RTL the default build met the clock by 34.5 ps on an earlier commit of this
+  revision, and the change in control between the two runs moved only the multiplier's figure.
+  The acquisition engine (+31.9 ps), the correlator (+51.2 ps) and the reduced build (+85.5 ps)
+  meet the clock by less than 100 ps. The runs are listed in `tools/README.rst`.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, nco, corr, trk, acq, ctl, cmdq and the reduced build (table above). The other blocks:
-  - The first acquisition layout of this revision missed hold at the fast corner by 6.5 ps on two
-    data pins of the search grid macros, with the hold repair aimed 10 ps past zero. The second,
-    with the repair aimed 25 ps past zero as for the loop unit and the reduced build, closed and
-    is the figure in the table.
-  - The loop unit's first layout on this RTL failed at global routing, where 1,406 nets crossed
-    into the corner beside its 18 queue register files, which has 1,470 tracks. The second
-    attempt, at 30 % utilization, closed and is the figure in the table.
-  - The replica block was not laid out on this RTL for lack of time, so it has no layout figure
-    in this release.
+  intake, nco, corr, trk, acq, ctl, cmdq and the reduced build (table above), with the hold repair
+  of the acquisition, loop and reduced blocks aimed 25 ps past zero and the loop unit placed at
+  30 % (`syn/config.mk` gives the reasons). The replica block has no layout on this RTL, so it has
+  no layout figure in this release.
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
   pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
   router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
@@ -288,7 +282,9 @@ or hang is known in the RTL since the faults of the review at the ports were men
   simulation. The formal proofs read the 1R1W wrapper as a plain array, so only `test-ram` checks
   the tiling.
 - The control evaluator still serves one channel per turn, so its evaluation bound grows with the
-  number of channels waiting (17 + 14 (N - 1) cycles, 339 with all 24).
+  number of channels waiting (17 + 14 (N - 1) cycles, 339 with all 24). `make test-ctl-eval-bound`
+  measures it at the ports with 2 cycles to spare at the tightest; a visit whose channel choice
+  changed in the cycle before it reads its queue head in one extra cycle, within that bound.
 - The acquisition model takes the capture start time from the design through a bound hook. The
   capture times are the engine's scheduling choice, which the specification bounds but does not
   fix, and no port shows them. After a time load in mid-search the scoreboard compares the
