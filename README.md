@@ -131,10 +131,10 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 75 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last run of `.ci/run` on this revision 74 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
+| tests | 76 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last run of `.ci/run` on this revision 75 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
 | formal | 11 proofs, all passing on this revision: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
-| coverage | default build lines 92.8 % (871 of 939), branches 97.0 % (1214 of 1252); no_acq 91.3 % and 97.4 %; no_data 92.7 % and 96.9 %; no_vevl 92.7 % and 97.0 %; one_engine 92.6 % and 96.8 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
-| mutants | 32 rows (deliberate test bugs on copies), run on this revision after five rows were pointed at the lines they mutate, which the mends had moved: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
+| coverage | default build lines 92.9 % (873 of 940), branches 97.2 % (1228 of 1264); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.7 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
+| mutants | 32 rows (deliberate test bugs on copies), run on this revision after four rows were pointed at the lines they mutate, which the changes had moved: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
 | full load at release length | five passes, each with 1336 to 1374 dumps, 48 measurement and 20 symbol records bit-exact, 80 of 80 cross cells, the racing search detected and released in PULL_IN; 4,485,894 cycles, on the RTL before the side-peak lock change | `make test-accept-load ACCEPT_LENGTH=full` |
 | parameter range at release length | every edge at 120 and 20 Msps and the longest dump bit-exact in all five shipped builds, on the RTL before the side-peak lock change | `make test-accept-range-<build> ACCEPT_LENGTH=full` |
@@ -243,11 +243,11 @@ or hang is known in the RTL since the faults of the review at the ports were men
   settings tried could not clear it. The single-port macros were not needed.
 - The equivalence proofs of the routed netlists still decide only with the synthesis stages as
   hints, which the checker uses to guide its search and does not trust.
-- `.ci/run` ran once on a clean clone of this revision, on the 8-core machine with little else
-  running, and passed in 52.8 minutes, against the requirements' half hour: 12 of 12 proofs, lint
-  and synthesis lint of every build, 110 of 111 tests (`top-review-handoff-late` listed), every
-  coverage target and both mutant tables. Two later commits changed only a testbench helper of
-  the acquisition abort scenario (`test-acq-abort` was run again and passes) and the README.
+- `.ci/run` ran once on a clean clone of this revision, on the 8-core machine while layout and
+  equivalence runs finished beside it, and passed in 26.1 minutes: 12 of 12 proofs, lint and
+  synthesis lint of every build, 111 of 112 tests (`top-review-handoff-late` listed), every
+  coverage target and both mutant tables. Later commits changed only the README and
+  `tools/README.rst`.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
   through the ports is known to hold an acquisition result until its handoff is late: a held
   output stream delays only its own channel's status record, and a backlog of one command on each
@@ -272,8 +272,7 @@ or hang is known in the RTL since the faults of the review at the ports were men
   about 4 MB and no function exceeds 33,000 lines. The two builds were started together on the
   shared machine (load 40 to 55, `BUILD_JOBS=2`, niced): the new one finished in 44.8 minutes and
   passed its run, and the old one was still compiling the 12 MB file after 106 minutes. The CI
-  wall clock of this revision is 52.8 minutes (36.7 minutes before the change), against the
-  requirements' half hour.
+  wall clock of this revision is 26.1 minutes.
 - The bounded loop processor proof reaches its depth of 410 in about 20 minutes on a loaded
   machine, so each proof task has 3,000 s of wall clock.
 - Every tiled RAM keeps its last read word in flops, because the macro output is undefined after a
