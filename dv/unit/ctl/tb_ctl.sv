@@ -323,6 +323,15 @@ module tb;
     return found;
   endfunction
 
+  // poll for the status record of (c, tag) for up to limit cycles, as find_status answers
+  task automatic wait_status(int c, int tag, int limit, output int at);
+    at = -1;
+    for (int n = 0; n < limit && at == -1; n++) begin
+      at = find_status(c, tag);
+      if (at == -1) @(posedge clk);
+    end
+  endtask
+
   // BEHAVIOURAL NCO UNIT
   typedef struct {
     bit          armed;
@@ -793,14 +802,7 @@ module tb;
   task automatic expect_cpl(int c, int tag, int op, cpl_e code, int reason, int limit = 4000);
     bit fields_ok;
     int at;
-    int n = 0;
-    at = -1;
-    while (n < limit) begin
-      at = find_status(c, tag);
-      if (at != -1) break;
-      @(posedge clk);
-      n++;
-    end
+    wait_status(c, tag, limit, at);
     if (at < 0) begin
       errors++;
       $error("channel %0d tag %0d: %s", c, tag, at == -1 ? "no completion" : "two completions");
@@ -2645,6 +2647,15 @@ module tb;
     return found;
   endfunction
 
+  // poll for the acquisition record of (c, tag) for up to limit cycles
+  task automatic wait_acq_record(int c, int tag, int limit, output int at);
+    at = -1;
+    for (int n = 0; n < limit && at < 0; n++) begin
+      at = find_acq_record(c, tag);
+      if (at < 0) @(posedge clk);
+    end
+  endtask
+
   // the outcome of an acquire whose result was taken: failed by the time load, or handed off
   task automatic check_tload_outcome(int c, int tag, bit loaded, int starts, bit detected,
                                      logic [31:0] count);
@@ -2668,11 +2679,7 @@ module tb;
     end
     rd(base(c) + R_CPL_COUNT, v);
     `CHECK(v == count + 1, $sformatf("channel %0d: CPL_COUNT %0d, expected %0d", c, v, count + 1))
-    at = -1;
-    for (int n = 0; n < 2000 && at < 0; n++) begin
-      at = find_acq_record(c, tag);
-      if (at < 0) @(posedge clk);
-    end
+    wait_acq_record(c, tag, 2000, at);
     `CHECK(at >= 0, $sformatf("channel %0d tag %0d: acquisition record missing", c, tag))
     if (at >= 0) begin
       `CHECK(rx_words[at+4][56] == detected && rx_words[at+4][57] == 1'b0,
@@ -2897,11 +2904,7 @@ module tb;
            "channel %0d d %0d: lead 0x%0h at the take", c, d, take_time_at - take_now))
 
     // completion
-    at = -1;
-    for (int n = 0; n < 4000 && at == -1; n++) begin
-      at = find_status(c, tag);
-      if (at == -1) @(posedge clk);
-    end
+    wait_status(c, tag, 4000, at);
     code   = -1;
     reason = -1;
     `CHECK(at >= 0, $sformatf("channel %0d d %0d: %s", c, d,
@@ -2944,11 +2947,7 @@ module tb;
     `CHECK(v == searches + 1, $sformatf("ACQ_COUNT %0d, expected %0d", v, searches + 1))
 
     // acquisition record
-    at = -1;
-    for (int n = 0; n < 2000 && at < 0; n++) begin
-      at = find_acq_record(c, tag);
-      if (at < 0) @(posedge clk);
-    end
+    wait_acq_record(c, tag, 2000, at);
     `CHECK(at >= 0, $sformatf("channel %0d d %0d: acquisition record missing", c, d))
     if (at >= 0) begin
       `CHECK(rx_words[at+1] == take_time_at && rx_words[at+4][56] && !rx_words[at+4][57],
@@ -3072,11 +3071,7 @@ module tb;
       return;
     end
 
-    at = -1;
-    for (int n = 0; n < 4000 && at == -1; n++) begin
-      at = find_status(c, tag);
-      if (at == -1) @(posedge clk);
-    end
+    wait_status(c, tag, 4000, at);
     nco_ready = 0;
     `CHECK(at >= 0, $sformatf("channel %0d tag %0d: %s", c, tag,
                               at == -1 ? "no completion" : "two completions"))
