@@ -246,8 +246,9 @@ or hang is known in the RTL since the faults of the review at the ports were men
 - `.ci/run` ran once on a clean clone of this revision, on the 8-core machine while layout and
   equivalence runs finished beside it, and passed in 26.1 minutes: 12 of 12 proofs, lint and
   synthesis lint of every build, 111 of 112 tests (`top-review-handoff-late` listed), every
-  coverage target and both mutant tables. Later commits changed only the README and
-  `tools/README.rst`.
+  coverage target and both mutant tables. Later commits changed the README, `tools/README.rst` and
+  the polling loops of the control unit testbench, after which the twelve control unit tests and
+  the ten control mutant rows were run again and pass.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
   through the ports is known to hold an acquisition result until its handoff is late: a held
   output stream delays only its own channel's status record, and a backlog of one command on each
