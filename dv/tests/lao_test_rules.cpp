@@ -1,7 +1,9 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <cstdio>
 #include <functional>
+#include <map>
 #include <vector>
 
 #include "lao_siggen.h"
@@ -21,7 +23,6 @@ using tests::state_word;
 using tests::dumps_of;
 using tests::kTwo32;
 
-constexpr unsigned kReasonHandoffLate = 8;
 constexpr uint64_t kStartLead = 64;  // samples
 
 // HELPERS
@@ -110,19 +111,88 @@ void stop_listening(Bench& bench) {
   };
 }
 
+// RESULT TIMING AT THE PORTS
+// ACQ_STATUS [0] falls when the engine writes its result, which then waits for control, and
+// ACQ_COUNT counts the result from the cycle after control takes it. The two are read in turn, so
+// each event lies between the address phase of the last read before it and the data of the first
+// read after it. A take seen with busy still read high puts the offer between that read and the take.
+struct ResultTiming {
+  bool offer_seen = false;
+  bool take_seen = false;
+  uint64_t offer_low = 0;
+  uint64_t offer_high = 0;
+  uint64_t take_low = 0;
+  uint64_t take_high = 0;
+  uint64_t sent_by_take = 0;  // samples sent by take_high, so at least the next sample to issue then
+};
+
+ResultTiming poll_result(Bench& bench, uint32_t count_before, uint64_t limit) {
+  ResultTiming timing;
+  const int saved_gap = bench.axil.max_gap;
+  const double saved_ready = bench.axil.ready_probability;
+  bench.axil.max_gap = 0;
+  bench.axil.ready_probability = 1.0;
+  uint64_t busy_read = 0;
+  uint64_t old_count_read = 0;
+  const uint64_t until = bench.cycle + limit;
+  while (bench.cycle < until && !timing.take_seen) {
+    const auto status = bench.axil.post_read(LAO_ACQ_STATUS);
+    const auto count = bench.axil.post_read(LAO_ACQ_COUNT);
+    bench.wait_op(status);
+    bench.wait_op(count);
+    if (!timing.offer_seen) {
+      if (status->rdata & 1) {
+        busy_read = status->aw_cycle;
+      } else if (busy_read != 0) {
+        timing.offer_seen = true;
+        timing.offer_low = busy_read;
+        timing.offer_high = status->done_cycle;
+      }
+    }
+    if (count->rdata == count_before) {
+      old_count_read = count->aw_cycle;
+    } else if (old_count_read != 0) {
+      timing.take_seen = true;
+      timing.take_low = old_count_read;
+      timing.take_high = count->done_cycle - 1;
+      timing.sent_by_take = bench.samples.sent;
+      if (!timing.offer_seen && busy_read != 0) {
+        timing.offer_seen = true;
+        timing.offer_low = busy_read;
+        timing.offer_high = timing.take_high;
+      }
+    } else {
+      break;
+    }
+  }
+  bench.axil.max_gap = saved_gap;
+  bench.axil.ready_probability = saved_ready;
+  bench.check(timing.offer_seen && timing.take_seen,
+              "acquisition result: %s between reads that bracket it",
+              timing.offer_seen ? "the take not seen" : "the offer not seen");
+  return timing;
+}
+
 // LATE ACQUISITION HANDOFF
-// A detection on channel 14 is handed off once with the stream running, and once with the evaluator
-// held. For the held case the stream is held off, measurement records of most other channels fill the
-// FIFO, and releases of idle channels are posted before the search ends until a queue is full. The
-// result should then be taken only after the stream drains, well past the handoff sample less the
-// start lead, so the acquire must fail as handoff late and leave the channel IDLE.
+// A detection on channel 14 is handed off on a quiet block, which also gives the time from the
+// acquire to the offer of its result. Then comes the design review case: the 23 other channels
+// start on one sample and get retunes queued as the result is offered, once with the stream running
+// and once with it held, so that each channel waits for space for a status record.
+//
+// Neither can make the handoff late. That needs the take more than 192 samples after the handoff
+// sample T_h, 576 cycles at 120 Msps. Behind 23 channels with a command waiting the result is taken
+// within 17 + 14 x 23 + 11 = 350 cycles of its offer, because none of them has an acquisition
+// result or pull-in failure to serve, and a status record that waits for space holds only its own
+// channel. The 578 cycles of the review are 17 + 14 x 22 + 11 x 23, as if each start were served
+// like a result, and the bound charges 11 cycles for results and pull-in failures only. The former
+// late half of this test, a held stream with the queues of idle channels filled, is the held trial
+// with fewer channels and cannot be late either. Every trial therefore expects done, and checks the
+// take seen at the ports against the start lead and the bound.
 
 constexpr double kSampleRate = 120e6;
 constexpr uint32_t kAcqCodeLen = 1022;
 constexpr int32_t kBinStep = 116499;
 constexpr unsigned kHandoffChan = 14;
-constexpr unsigned kHeldReleases = 3;
-constexpr unsigned kMaxReleases = 600;
 
 struct HandoffSetup {
   lao::ChannelCodes codes;
@@ -188,7 +258,12 @@ uint32_t stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGener
   return truth.code_rate;
 }
 
-uint64_t handoff_on_time(Bench& bench) {
+struct OnTimeRun {
+  uint64_t search_cycles = 0;  // from the acquire's CMD write to its record
+  uint64_t offer_cycles = 0;   // from the acquire's CMD write to the result's offer
+};
+
+OnTimeRun handoff_on_time(Bench& bench) {
   fresh_start(bench);
   bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
   lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
@@ -224,10 +299,14 @@ uint64_t handoff_on_time(Bench& bench) {
   stage_handoff(bench, setup, generator);
   bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP);
   const uint64_t posted = bench.cycle;
-  bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB1, Expect::done());
+  const auto acquire = bench.post_command(kHandoffChan, LAO_OP_ACQUIRE, 0xB1, Expect::done());
+  bench.wait_op(acquire);
   shadow_settings(bench, kHandoffChan, setup.settings);
+  const ResultTiming timing = poll_result(bench, 0, 600000);
   bench.wait_for([&] { return !results.empty(); }, 600000, "the acquisition record");
-  const uint64_t search_cycles = bench.cycle - posted;
+  OnTimeRun run;
+  run.search_cycles = bench.cycle - posted;
+  run.offer_cycles = (timing.offer_low + timing.offer_high) / 2 - acquire->accept_cycle;
   if (!results.empty()) {
     const AcqRecord& record = results.front();
     bench.note("on-time handoff: detected %u bin %u delay %u peak %u second %u, handoff sample %llu", record.detected,
@@ -261,161 +340,313 @@ uint64_t handoff_on_time(Bench& bench) {
   const auto expected = dumps_of(model.take_dumps(), kHandoffChan);
   bench.check(expected.size() >= 2, "on-time handoff: the model gave only %zu dumps", expected.size());
   const unsigned compared = tests::compare_dumps(bench, kHandoffChan, expected);
-  bench.note("on-time handoff: search took %llu cycles, %u dumps compared",
-             static_cast<unsigned long long>(search_cycles), compared);
+  bench.note("on-time handoff: search took %llu cycles, result offered %llu cycles after the command and taken "
+             "%llu to %llu cycles after the offer, %u dumps compared",
+             static_cast<unsigned long long>(run.search_cycles), static_cast<unsigned long long>(run.offer_cycles),
+             static_cast<unsigned long long>(timing.take_low - std::min(timing.take_low, timing.offer_high)),
+             static_cast<unsigned long long>(timing.take_high - timing.offer_low), compared);
   tests::drain_commands(bench, 0xEE);
-  return search_cycles;
+  return run;
 }
 
-void handoff_late(Bench& bench, uint64_t search_cycles) {
+// HANDOFF BEHIND A BACKLOG OF RETUNES
+// Every other channel starts on one common sample and gets a retune just after it, so that all 23
+// retunes are written when the search on channel 14 offers its result. The writes begin with the
+// channel after 14, so that an evaluator serving the channels in order comes to 14 last. In the
+// held trial the stream is held from just after the start and measurement records fill the FIFO,
+// so the status record that ends each track command waits for space and holds its channel. The
+// result must still be taken, its acquisition record dropped and counted, and the handoff made on
+// time.
+
+constexpr uint32_t kFillerCodeLen = 65;
+constexpr unsigned kFillerEpoch = 4200;   // samples, one epoch per dump
+constexpr unsigned kRetunedEpoch = 4300;
+constexpr uint64_t kStartBeforeBurst = 24;  // samples from the common start to the first retune write
+constexpr uint64_t kHeldStart = 3400;       // the same with the stream held and the FIFO filled
+constexpr uint64_t kFillStrobes = 4;        // measurements of 23 channels overflow the FIFO
+constexpr uint64_t kStrobeGap = 1060;       // samples
+constexpr uint64_t kMeasLag = 64;           // samples from the handoff sample to its strobe
+constexpr uint64_t kHeldAfterTake = 600;    // cycles
+constexpr uint64_t kResultWaitBound = 17 + 14 * 23 + 11;  // cycles, 23 other channels waiting
+
+lao::ChannelSettings filler_settings(unsigned chan, uint64_t start) {
+  lao::ChannelSettings s;
+  tests::open_loop(s);
+  s.code_len = kFillerCodeLen;
+  s.sec_valid = false;
+  s.data_en = false;
+  s.n_int = 1;
+  s.n_ext = 1;
+  s.pull_in = 0;
+  s.start = start;
+  s.carr_freq = 2345678 + 1000 * static_cast<int32_t>(chan);
+  s.code_rate = rate_for(kFillerCodeLen, 1, kFillerEpoch);
+  return s;
+}
+
+struct BacklogTrial {
+  uint64_t burst_lead;  // cycles from the first retune write to the expected offer
+  bool held;
+  uint8_t tag;
+};
+
+void handoff_backlog(Bench& bench, const OnTimeRun& probe, const BacklogTrial& trial) {
+  char name[48];
+  std::snprintf(name, sizeof name, "backlog lead %llu%s", static_cast<unsigned long long>(trial.burst_lead),
+                trial.held ? " held" : "");
   fresh_start(bench);
   bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
+  model.set_intake(0, 2, 12);
   const HandoffSetup setup = handoff_setup();
   lao::SignalGenerator generator(setup.config, setup.codes);
   tests::load_codes(bench, kHandoffChan, setup.codes);
-  std::vector<AcqRecord> results;
-  listen(bench, results);
-  attach(bench, nullptr, &generator);
+  model.load_codes(static_cast<int>(kHandoffChan), setup.codes.primary, setup.codes.secondary);
   const unsigned compared = bench.acq.compared();
   const unsigned mismatches = bench.acq.mismatches();
-  const uint32_t drops_before = bench.read(LAO_DROP_ACQ);
 
-  // idle channels for the releases
-  std::vector<unsigned> idle;
-  for (unsigned chan = bench.build.channels(); chan-- > 0 && idle.size() < kHeldReleases;) {
-    if (chan != kHandoffChan) idle.push_back(chan);
+  // the other channels in the order of their retune writes
+  const unsigned channels = bench.build.channels();
+  std::vector<unsigned> others;
+  for (unsigned n = 1; n < channels; ++n) others.push_back((kHandoffChan + n) % channels);
+  std::map<unsigned, lao::ChannelSettings> settings;
+  for (unsigned chan : others) {
+    const lao::ChannelSettings s = filler_settings(chan, 0);
+    const lao::ChannelCodes codes = lao::make_channel_codes(0x700 + chan, kFillerCodeLen, s.sec_len);
+    tests::load_codes(bench, chan, codes);
+    model.load_codes(static_cast<int>(chan), codes.primary, codes.secondary);
+    tests::write_settings(bench, chan, s);
+    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+    settings[chan] = s;
   }
 
-  // the other channels run open loop and send measurement records
-  lao::ChannelSettings filler;
-  tests::open_loop(filler);
-  filler.code_len = 65;
-  filler.sec_valid = false;
-  filler.n_int = 1;
-  filler.code_rate = rate_for(65, 1, 4200);
-  filler.start = 600;
-  for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
-    if (chan == kHandoffChan || std::find(idle.begin(), idle.end(), chan) != idle.end()) continue;
-    tests::write_settings(bench, chan, filler);
-    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
-    bench.command(chan, LAO_OP_TRACK_JOINT, 0x40, Expect::accepted());
-  }
+  // The record is written no earlier than the take, so one that leaves a full start lead ahead of
+  // its handoff sample shows a take on time, and the model starts the channel on it.
+  std::vector<AcqRecord> results;
+  bool started = false;
+  uint64_t record_sent = 0;
+  listen(bench, results, [&](const AcqRecord& record) {
+    if (record.chan != kHandoffChan) return;
+    record_sent = model.samples_issued();
+    if (!record.detected || started || record_sent + kStartLead > record.time_at) return;
+    lao::ChannelSettings s = setup.settings;
+    s.start = record.time_at;
+    s.carr_phase = 0;
+    s.carr_freq = record.carr_freq;
+    s.code_chip = static_cast<uint16_t>(record.chip);
+    s.code_frac = record.frac;
+    s.code_rate = record.code_rate;
+    model.start(static_cast<int>(kHandoffChan), s);
+    bench.samples.strobe_samples.insert(record.time_at + kMeasLag);
+    started = true;
+  });
+  attach(bench, &model, &generator);
   bench.samples.spacing = 3;
   bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the command");
 
-  const uint32_t code_rate = stage_handoff(bench, setup, generator);
-  bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
-  const uint64_t posted = bench.cycle;
-  bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB2, Expect::failed(kReasonHandoffLate));
+  // The acquire, then the common start placed from the offer of the on-time search. In the held
+  // trial the handoff channel records nothing, because its acquisition record will be dropped.
+  stage_handoff(bench, setup, generator);
+  if (!trial.held) bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+  const auto acquire = bench.post_command(kHandoffChan, LAO_OP_ACQUIRE, trial.tag, Expect::accepted());
+  bench.wait_op(acquire);
+  const uint64_t offer_expected = acquire->accept_cycle + probe.offer_cycles;
+  const uint64_t burst_cycle = offer_expected - trial.burst_lead;
+  const uint64_t start = bench.samples.sent + (burst_cycle - bench.cycle) / 3 -
+                         (trial.held ? kHeldStart : kStartBeforeBurst);
   shadow_settings(bench, kHandoffChan, setup.settings);
-  bench.wait_for([&] { return LAO_STATE_STATE(state_word(bench, kHandoffChan)) == LAO_ACQUIRING; }, 4000,
-                 "channel ACQUIRING");
+  for (unsigned chan : others) {
+    lao::ChannelSettings& s = settings[chan];
+    s.start = start;
+    const uint32_t base = LAO_CH_BASE(chan);
+    bench.write_ok(base + LAO_CH_ST_START_LO, static_cast<uint32_t>(start));
+    bench.write_ok(base + LAO_CH_ST_START_HI, static_cast<uint32_t>(start >> 32));
+    bench.command(chan, LAO_OP_TRACK_JOINT, static_cast<uint8_t>(trial.tag + 1), Expect::superseded());
+    model.start(static_cast<int>(chan), s);
+  }
+  std::map<unsigned, lao::ChannelSettings> retuned;
+  for (unsigned chan : others) {
+    lao::ChannelSettings s = settings[chan];
+    s.carr_freq = -s.carr_freq;
+    s.code_rate = rate_for(kFillerCodeLen, 1, kRetunedEpoch);
+    s.slew = 0;
+    const uint32_t base = LAO_CH_BASE(chan);
+    bench.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(s.carr_freq));
+    bench.write_ok(base + LAO_CH_ST_CODE_RATE, s.code_rate);
+    bench.write_ok(base + LAO_CH_ST_SLEW, 0);
+    retuned[chan] = s;
+  }
+  bench.samples.strobe_samples.insert(start + 2 * kFillerEpoch + 1500);
 
-  // hold the stream off until measurement records are dropped
+  // stream held and FIFO filled with measurement records
+  const uint32_t meas_drops_before = bench.read(LAO_DROP_MEAS);
   const uint64_t saved_stall = bench.stall_limit;
-  bench.stall_limit = 100000000;
-  bench.sink.ready_probability = 0.0;
-  const uint64_t hold_from = bench.samples.sent;
-  const uint64_t hold_samples = search_cycles / 3 + 40000;
-  for (uint64_t at = hold_from + 50; at < hold_from + hold_samples; at += 1100) bench.samples.strobe_samples.insert(at);
-  bench.wait_for([&] { return bench.read(LAO_DROP_MEAS) > 0; }, search_cycles / 2, "a dropped measurement record");
-  bench.check((bench.read(LAO_ACQ_STATUS) & 1) != 0, "late handoff: the search ended before the FIFO filled");
-
-  // Releases of idle channels are posted until a queue refuses one. Status records may have space
-  // of their own in the FIFO, so only a refused CMD write shows that commands are held.
-  unsigned posted_releases = 0;
-  bool refused = false;
-  while (!refused && posted_releases < kMaxReleases) {
-    const unsigned chan = idle[posted_releases % idle.size()];
-    const uint8_t tag = static_cast<uint8_t>(0x60 + posted_releases % 32);
-    refused = bench.command(chan, LAO_OP_RELEASE, tag, Expect::done()) != 0;
-    if (!refused) ++posted_releases;
+  if (trial.held) {
+    for (uint64_t k = 0; k < kFillStrobes; ++k) bench.samples.strobe_samples.insert(start + 50 + k * kStrobeGap);
+    bench.wait_for([&] { return bench.samples.sent >= start + 20; }, 6 * (start + 20 - bench.samples.sent) + 2000,
+                   "the common start");
+    bench.stall_limit = 100000000;
+    bench.sink.ready_probability = 0.0;
   }
-  bench.note("late handoff: %u releases taken before a queue was full, at sample %llu", posted_releases,
-             static_cast<unsigned long long>(bench.samples.sent));
-  bench.check(refused, "late handoff: %u releases taken and none refused, so no command was held",
-              posted_releases);
-  bench.check((bench.read(LAO_ACQ_STATUS) & 1) != 0, "late handoff: the search ended before the evaluator waited");
-
-  // wait for the search to end
-  const uint64_t search_end = posted + search_cycles / 2;
-  bool searched = false;
-  while (bench.cycle < posted + 3 * search_cycles + 200000) {
-    bench.run(1000);
-    if (bench.cycle > search_end && (bench.read(LAO_ACQ_STATUS) & 1) == 0) {
-      searched = true;
-      break;
-    }
+  if (bench.cycle >= burst_cycle) {
+    bench.fatal("%s: the setup ran %llu cycles past the retune burst", name,
+                static_cast<unsigned long long>(bench.cycle - burst_cycle));
   }
-  bench.check(searched, "late handoff: the search was still busy long after the on-time one had ended");
-  const uint64_t result_sample = bench.samples.sent;
-  bench.wait_for([&] { return bench.samples.sent >= result_sample + 1500; }, 20000, "samples past the result");
-  const uint32_t dropped = bench.read(LAO_DROP_MEAS);
-  bench.check(results.empty(), "late handoff: acquisition record sent with the stream held");
+  bench.wait_for([&] { return bench.cycle >= burst_cycle; }, burst_cycle - bench.cycle + 10, "the retune burst");
+  const uint32_t meas_drops_held = bench.read(LAO_DROP_MEAS);
 
-  // release the stream
-  const uint64_t released_at = bench.samples.sent;
-  bench.samples.strobe_samples.clear();
-  bench.sink.ready_probability = 1.0;
-  bench.wait_for([&] { return bench.records.pending(kHandoffChan) == 0; }, 50000, "the acquire completion");
-  for (unsigned chan : idle) {
-    bench.wait_for([&] { return bench.records.pending(chan) == 0; }, 50000, "the release completions");
+  // the retunes, queued as fast as the bus takes them
+  const uint64_t burst_sent = bench.samples.sent;
+  const int saved_gap = bench.axil.max_gap;
+  const double saved_ready = bench.axil.ready_probability;
+  bench.axil.max_gap = 0;
+  bench.axil.ready_probability = 1.0;
+  std::map<unsigned, tb::AxilOpPtr> retunes;
+  for (unsigned chan : others) {
+    retunes[chan] = bench.post_command(chan, LAO_OP_RETUNE, static_cast<uint8_t>(trial.tag + 2), Expect::done());
+    model.retune(static_cast<int>(chan), retuned[chan], start);
   }
-  bench.stall_limit = saved_stall;
+  const ResultTiming timing = poll_result(bench, 0, 4 * probe.search_cycles);
+  bench.axil.max_gap = saved_gap;
+  bench.axil.ready_probability = saved_ready;
 
-  // a channel started by the handoff would have dumped within two code periods
-  const uint64_t period = static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(code_rate, 1)));
-  uint64_t until = bench.samples.sent;
-  for (const AcqRecord& record : results) until = std::max(until, record.time_at);
-  until += 2 * period + 500;
-  bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "samples past the handoff");
+  // the take seen with the stream still held, then the stream released
+  if (trial.held) {
+    unsigned queued = 0;
+    for (unsigned chan : others) queued += LAO_STATE_QUEUED(state_word(bench, chan)) != 0;
+    bench.run(kHeldAfterTake);
+    bench.check(meas_drops_held > meas_drops_before, "%s: the FIFO was not full when the retunes were written", name);
+    bench.check(results.empty() && bench.read(LAO_DROP_ACQ) == 1,
+                "%s: %zu acquisition records on a held stream and DROP_ACQ %u, expected the record dropped", name,
+                results.size(), bench.read(LAO_DROP_ACQ));
+    bench.note("%s: result taken on the held stream, %u channels still with a command queued after it, %u "
+               "measurements dropped before the retunes", name, queued, meas_drops_held - meas_drops_before);
+    bench.sink.ready_probability = 1.0;
+    bench.stall_limit = saved_stall;
+  } else {
+    bench.wait_for([&] { return !results.empty(); }, 20000, "the acquisition record");
+  }
+
+  // The first dump starts on the first epoch after the common start and the retunes commit at its
+  // end, so the run goes on to the end of the first retuned dump.
+  uint64_t until = start + 2 * kFillerEpoch + kRetunedEpoch + 600;
+  for (const AcqRecord& record : results) until = std::max(until, record.time_at + kMeasLag + 600);
+  bench.wait_for([&] { return bench.samples.sent >= until; }, 6 * (until - bench.samples.sent) + 20000,
+                 "samples past the commits");
+  bench.wait_for([&] { return bench.records.all_complete(); }, 20000, "every completion");
   detach(bench);
   bench.run(3000);
   stop_listening(bench);
 
-  // acquisition record sent or dropped, never both
-  const uint32_t drops = bench.read(LAO_DROP_ACQ) - drops_before;
-  bench.note("late handoff: stream held from sample %llu to %llu, %u measurements and %u acquisition records dropped",
-             static_cast<unsigned long long>(hold_from), static_cast<unsigned long long>(released_at), dropped,
-             drops);
-  bench.check(dropped > 0, "late handoff: no measurement record dropped, so the FIFO never filled");
-  bench.check((results.size() == 1 && drops == 0) || (results.empty() && drops == 1),
-              "late handoff: %zu acquisition records seen and DROP_ACQ up by %u, expected exactly one of the two",
-              results.size(), drops);
-  if (results.size() == 1) {
-    const AcqRecord& record = results.front();
-    bench.check(record.detected && record.tag == 0xB2, "late handoff: record detected %u tag 0x%02x",
-                record.detected, record.tag);
-    bench.check(released_at + kStartLead > record.time_at,
-                "late handoff: stream released at sample %llu, handoff at %llu is not late",
-                static_cast<unsigned long long>(released_at), static_cast<unsigned long long>(record.time_at));
+  // the case as built
+  uint64_t first_write = UINT64_MAX;
+  uint64_t last_write = 0;
+  for (const auto& entry : retunes) {
+    first_write = std::min(first_write, entry.second->accept_cycle);
+    last_write = std::max(last_write, entry.second->accept_cycle);
   }
-  bench.check(bench.acq.compared() == compared + results.size() && bench.acq.mismatches() == mismatches,
-              "late handoff: %u acquisition records compared with the model, %u mismatches",
-              bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+  const uint64_t wait_low = timing.take_low > timing.offer_high ? timing.take_low - timing.offer_high : 0;
+  const uint64_t wait_high = timing.take_high - timing.offer_low;
+  bench.note("%s: start %llu, retunes written from cycle %llu to %llu, result offered at %llu to %llu and taken "
+             "%llu to %llu cycles later",
+             name, static_cast<unsigned long long>(start), static_cast<unsigned long long>(first_write),
+             static_cast<unsigned long long>(last_write), static_cast<unsigned long long>(timing.offer_low),
+             static_cast<unsigned long long>(timing.offer_high), static_cast<unsigned long long>(wait_low),
+             static_cast<unsigned long long>(wait_high));
+  bench.check(burst_sent >= start + kStartBeforeBurst && last_write < timing.offer_low,
+              "%s: the retunes were not all written between the common start and the offer", name);
+  bench.check(wait_low <= kResultWaitBound, "%s: the result waited at least %llu cycles, bound %llu", name,
+              static_cast<unsigned long long>(wait_low), static_cast<unsigned long long>(kResultWaitBound));
 
-  // acquire failed late, channel left idle
+  // the acquire done on its handoff sample, which lay a full start lead past the take
   const auto& status = bench.records.status[kHandoffChan];
-  bench.check(status.size() == 1 && status.back().tag == 0xB2 && status.back().completion == LAO_FAILED &&
-                  status.back().reason == kReasonHandoffLate,
-              "late handoff: %zu status records, last completion %d reason %d, expected failed (3) reason %u",
-              status.size(), status.empty() ? -1 : status.back().completion,
-              status.empty() ? -1 : status.back().reason, kReasonHandoffLate);
-  const uint32_t last = bench.read(LAO_CH_BASE(kHandoffChan) + LAO_CH_LAST_STATUS);
-  bench.check(LAO_LAST_TAG(last) == 0xB2 && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
-                  LAO_LAST_COMPLETION(last) == LAO_FAILED && LAO_LAST_REASON(last) == kReasonHandoffLate,
-              "late handoff: LAST_STATUS 0x%05x, expected acquire 0xB2 failed reason %u", last, kReasonHandoffLate);
+  const bool done = status.size() == 1 && status.back().tag == trial.tag && status.back().completion == LAO_DONE;
+  const uint64_t handoff = done ? status.back().time : 0;
+  const int64_t lead_at_take = static_cast<int64_t>(handoff - timing.sent_by_take);
+  bench.check(done, "%s: %zu status records, last completion %d reason %d, expected done", name, status.size(),
+              status.empty() ? -1 : status.back().completion, status.empty() ? -1 : status.back().reason);
+  bench.note("%s: handoff sample %llu, at least %lld samples ahead at the take", name,
+             static_cast<unsigned long long>(handoff), static_cast<long long>(lead_at_take));
+  bench.check(!done || lead_at_take >= static_cast<int64_t>(kStartLead),
+              "%s: the take came within %lld samples of the handoff sample, which the ports cannot place against "
+              "the start lead", name, static_cast<long long>(lead_at_take));
   const uint32_t state = state_word(bench, kHandoffChan);
-  bench.check(LAO_STATE_STATE(state) == LAO_IDLE && !(state & LAO_STATE_IN_FLIGHT),
-              "late handoff: STATE 0x%05x, expected IDLE with no command in flight", state);
-  bench.check(bench.records.dumps[kHandoffChan].empty(), "late handoff: channel %u sent %zu dumps", kHandoffChan,
-              bench.records.dumps[kHandoffChan].size());
+  bench.check(LAO_STATE_STATE(state) == LAO_PULL_IN && LAO_STATE_MODE(state) == 0,
+              "%s: STATE 0x%05x, expected PULL_IN joint", name, state);
+  if (trial.held) {
+    bench.check(bench.acq.compared() == compared && results.empty(),
+                "%s: %zu acquisition records after the stream was released", name, results.size());
+  } else {
+    const bool seen = results.size() == 1 && results.front().detected && results.front().tag == trial.tag;
+    bench.check(seen && bench.acq.compared() == compared + 1 && bench.acq.mismatches() == mismatches,
+                "%s: %zu acquisition records, %u compared with the model, %u mismatches", name, results.size(),
+                bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+    bench.check(seen && started && results.front().time_at == handoff,
+                "%s: record out at sample %llu, model started %u, handoff sample %llu in the record", name,
+                static_cast<unsigned long long>(record_sent), unsigned(started),
+                seen ? static_cast<unsigned long long>(results.front().time_at) : 0ull);
+  }
+
+  // retunes done on the boundary the model committed them on
+  std::map<unsigned, uint64_t> commits;
+  for (const auto& commit : model.take_commits()) {
+    if (commit.kind == lao::COMMIT_RETUNE) commits[static_cast<unsigned>(commit.chan)] = commit.time;
+  }
+  for (unsigned chan : others) {
+    const auto& list = bench.records.status[chan];
+    const bool committed = list.size() == 2 && list.back().opcode == LAO_OP_RETUNE && commits.count(chan) &&
+                           list.back().time == commits[chan];
+    bench.check(committed, "%s: channel %u retune completed at %llu, model commit at %llu", name, chan,
+                list.empty() ? 0ull : static_cast<unsigned long long>(list.back().time),
+                commits.count(chan) ? static_cast<unsigned long long>(commits[chan]) : 0ull);
+  }
+
+  // every dump and every measurement sent against the model, and the dropped ones counted
+  const auto dumps = model.take_dumps();
+  const auto meas = model.take_meas();
+  unsigned dump_count = 0;
+  unsigned meas_count = 0;
+  unsigned meas_missing = 0;
+  for (unsigned chan = 0; chan < channels; ++chan) {
+    dump_count += tests::compare_dumps(bench, chan, dumps_of(dumps, chan));
+    std::vector<lao::Meas> sent;
+    const auto expected = tests::meas_of(meas, chan);
+    for (const auto& latch : expected) {
+      const auto& got = bench.records.meas[chan];
+      const bool present = std::any_of(got.begin(), got.end(), [&](const tb::MeasRecord& record) {
+        return record.time == latch.time;
+      });
+      if (present) {
+        sent.push_back(latch);
+      } else {
+        ++meas_missing;
+      }
+    }
+    meas_count += tests::compare_meas(bench, chan, sent);
+    for (const auto& latch : bench.records.meas[chan]) {
+      bench.check(latch.state == LAO_PULL_IN && latch.mode == 0,
+                  "%s: channel %u measurement at %llu shows state %u mode %u, expected PULL_IN joint", name, chan,
+                  static_cast<unsigned long long>(latch.time), latch.state, latch.mode);
+    }
+  }
+  const uint32_t meas_drops = bench.read(LAO_DROP_MEAS) - meas_drops_before;
+  bench.check(meas_missing == meas_drops && (trial.held ? meas_drops > 0 : meas_drops == 0),
+              "%s: %u measurements missing from the stream, DROP_MEAS up by %u", name, meas_missing, meas_drops);
+  bench.check(trial.held || !bench.records.meas[kHandoffChan].empty(),
+              "%s: no measurement of the handoff start", name);
+  const uint32_t dump_drops = bench.read(LAO_DROP_DUMP);
+  bench.check(dump_drops == 0 && bench.read(LAO_OVERRUN_COUNT) == 0 && bench.read(LAO_LATE_CHANNELS) == 0,
+              "%s: %u dumps dropped, or an overrun or late update", name, dump_drops);
+  bench.note("%s: %u dumps and %u measurements compared, %u measurements dropped", name, dump_count, meas_count,
+             meas_drops);
   tests::drain_commands(bench, 0xEE);
 }
 
+// The retune writes end just before the offer, or begin about one round of 14-cycle turns ahead of it.
 LAO_TEST(review_handoff_late, "top-review-handoff-late") {
-  const uint64_t search_cycles = handoff_on_time(bench);
-  handoff_late(bench, search_cycles);
+  const OnTimeRun run = handoff_on_time(bench);
+  const BacklogTrial trials[] = {{140, false, 0xC0}, {330, false, 0xD0}, {140, true, 0xE0}};
+  for (const BacklogTrial& trial : trials) handoff_backlog(bench, run, trial);
 }
 
 // TIME LOAD AROUND AN ACQUIRE
