@@ -23,6 +23,7 @@ using tests::state_word;
 using tests::dumps_of;
 using tests::kTwo32;
 
+constexpr unsigned kReasonHandoffLate = 8;
 constexpr uint64_t kStartLead = 64;  // samples
 
 // HELPERS
@@ -174,25 +175,18 @@ ResultTiming poll_result(Bench& bench, uint32_t count_before, uint64_t limit) {
 }
 
 // LATE ACQUISITION HANDOFF
-// A detection on channel 14 is handed off on a quiet block, which also gives the time from the
-// acquire to the offer of its result. Then comes the design review case: the 23 other channels
-// start on one sample and get retunes queued as the result is offered, once with the stream running
-// and once with it held, so that each channel waits for space for a status record.
-//
-// Neither can make the handoff late. That needs the take more than 192 samples after the handoff
-// sample T_h, 576 cycles at 120 Msps. Behind 23 channels with a command waiting the result is taken
-// within 17 + 14 x 23 + 11 = 350 cycles of its offer, because none of them has an acquisition
-// result or pull-in failure to serve, and a status record that waits for space holds only its own
-// channel. The 578 cycles of the review are 17 + 14 x 22 + 11 x 23, as if each start were served
-// like a result, and the bound charges 11 cycles for results and pull-in failures only. The former
-// late half of this test, a held stream with the queues of idle channels filled, is the held trial
-// with fewer channels and cannot be late either. Every trial therefore expects done, and checks the
-// take seen at the ports against the start lead and the bound.
+// A detection on channel 14 is handed off once with the stream running, and once with the evaluator
+// held. For the held case the stream is held off, measurement records of most other channels fill the
+// FIFO, and releases of idle channels are posted before the search ends until a queue is full. The
+// result should then be taken only after the stream drains, well past the handoff sample less the
+// start lead, so the acquire must fail as handoff late and leave the channel IDLE.
 
 constexpr double kSampleRate = 120e6;
 constexpr uint32_t kAcqCodeLen = 1022;
 constexpr int32_t kBinStep = 116499;
 constexpr unsigned kHandoffChan = 14;
+constexpr unsigned kHeldReleases = 3;
+constexpr unsigned kMaxReleases = 600;
 
 struct HandoffSetup {
   lao::ChannelCodes codes;
@@ -260,10 +254,12 @@ uint32_t stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGener
 
 struct OnTimeRun {
   uint64_t search_cycles = 0;  // from the acquire's CMD write to its record
-  uint64_t offer_cycles = 0;   // from the acquire's CMD write to the result's offer
+  uint64_t offer_cycles = 0;   // from the acquire's CMD write to the result's offer, when timed
 };
 
-OnTimeRun handoff_on_time(Bench& bench) {
+// The offer and the take are polled at the ports only with `time_result` set, because the polling
+// adds bus traffic during the search that the late half of the handoff test was not written with.
+OnTimeRun handoff_on_time(Bench& bench, bool time_result) {
   fresh_start(bench);
   bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
   lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
@@ -302,11 +298,12 @@ OnTimeRun handoff_on_time(Bench& bench) {
   const auto acquire = bench.post_command(kHandoffChan, LAO_OP_ACQUIRE, 0xB1, Expect::done());
   bench.wait_op(acquire);
   shadow_settings(bench, kHandoffChan, setup.settings);
-  const ResultTiming timing = poll_result(bench, 0, 600000);
+  ResultTiming timing;
+  if (time_result) timing = poll_result(bench, 0, 600000);
   bench.wait_for([&] { return !results.empty(); }, 600000, "the acquisition record");
   OnTimeRun run;
   run.search_cycles = bench.cycle - posted;
-  run.offer_cycles = (timing.offer_low + timing.offer_high) / 2 - acquire->accept_cycle;
+  if (time_result) run.offer_cycles = (timing.offer_low + timing.offer_high) / 2 - acquire->accept_cycle;
   if (!results.empty()) {
     const AcqRecord& record = results.front();
     bench.note("on-time handoff: detected %u bin %u delay %u peak %u second %u, handoff sample %llu", record.detected,
@@ -340,13 +337,169 @@ OnTimeRun handoff_on_time(Bench& bench) {
   const auto expected = dumps_of(model.take_dumps(), kHandoffChan);
   bench.check(expected.size() >= 2, "on-time handoff: the model gave only %zu dumps", expected.size());
   const unsigned compared = tests::compare_dumps(bench, kHandoffChan, expected);
-  bench.note("on-time handoff: search took %llu cycles, result offered %llu cycles after the command and taken "
-             "%llu to %llu cycles after the offer, %u dumps compared",
-             static_cast<unsigned long long>(run.search_cycles), static_cast<unsigned long long>(run.offer_cycles),
-             static_cast<unsigned long long>(timing.take_low - std::min(timing.take_low, timing.offer_high)),
-             static_cast<unsigned long long>(timing.take_high - timing.offer_low), compared);
+  if (time_result) {
+    bench.note("on-time handoff: search took %llu cycles, result offered %llu cycles after the command and taken "
+               "%llu to %llu cycles after the offer, %u dumps compared",
+               static_cast<unsigned long long>(run.search_cycles), static_cast<unsigned long long>(run.offer_cycles),
+               static_cast<unsigned long long>(timing.take_low - std::min(timing.take_low, timing.offer_high)),
+               static_cast<unsigned long long>(timing.take_high - timing.offer_low), compared);
+  } else {
+    bench.note("on-time handoff: search took %llu cycles, %u dumps compared",
+               static_cast<unsigned long long>(run.search_cycles), compared);
+  }
   tests::drain_commands(bench, 0xEE);
   return run;
+}
+
+void handoff_late(Bench& bench, uint64_t search_cycles) {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  const HandoffSetup setup = handoff_setup();
+  lao::SignalGenerator generator(setup.config, setup.codes);
+  tests::load_codes(bench, kHandoffChan, setup.codes);
+  std::vector<AcqRecord> results;
+  listen(bench, results);
+  attach(bench, nullptr, &generator);
+  const unsigned compared = bench.acq.compared();
+  const unsigned mismatches = bench.acq.mismatches();
+  const uint32_t drops_before = bench.read(LAO_DROP_ACQ);
+
+  // idle channels for the releases
+  std::vector<unsigned> idle;
+  for (unsigned chan = bench.build.channels(); chan-- > 0 && idle.size() < kHeldReleases;) {
+    if (chan != kHandoffChan) idle.push_back(chan);
+  }
+
+  // the other channels run open loop and send measurement records
+  lao::ChannelSettings filler;
+  tests::open_loop(filler);
+  filler.code_len = 65;
+  filler.sec_valid = false;
+  filler.n_int = 1;
+  filler.code_rate = rate_for(65, 1, 4200);
+  filler.start = 600;
+  for (unsigned chan = 0; chan < bench.build.channels(); ++chan) {
+    if (chan == kHandoffChan || std::find(idle.begin(), idle.end(), chan) != idle.end()) continue;
+    tests::write_settings(bench, chan, filler);
+    bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_MEAS);
+    bench.command(chan, LAO_OP_TRACK_JOINT, 0x40, Expect::accepted());
+  }
+  bench.samples.spacing = 3;
+  bench.wait_for([&] { return bench.samples.sent >= 2000; }, 20000, "samples before the command");
+
+  const uint32_t code_rate = stage_handoff(bench, setup, generator);
+  bench.write_ok(LAO_CH_BASE(kHandoffChan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
+  const uint64_t posted = bench.cycle;
+  bench.command(kHandoffChan, LAO_OP_ACQUIRE, 0xB2, Expect::failed(kReasonHandoffLate));
+  shadow_settings(bench, kHandoffChan, setup.settings);
+  bench.wait_for([&] { return LAO_STATE_STATE(state_word(bench, kHandoffChan)) == LAO_ACQUIRING; }, 4000,
+                 "channel ACQUIRING");
+
+  // hold the stream off until measurement records are dropped
+  const uint64_t saved_stall = bench.stall_limit;
+  bench.stall_limit = 100000000;
+  bench.sink.ready_probability = 0.0;
+  const uint64_t hold_from = bench.samples.sent;
+  const uint64_t hold_samples = search_cycles / 3 + 40000;
+  for (uint64_t at = hold_from + 50; at < hold_from + hold_samples; at += 1100) bench.samples.strobe_samples.insert(at);
+  bench.wait_for([&] { return bench.read(LAO_DROP_MEAS) > 0; }, search_cycles / 2, "a dropped measurement record");
+  bench.check((bench.read(LAO_ACQ_STATUS) & 1) != 0, "late handoff: the search ended before the FIFO filled");
+
+  // Releases of idle channels are posted until a queue refuses one. Status records may have space
+  // of their own in the FIFO, so only a refused CMD write shows that commands are held.
+  unsigned posted_releases = 0;
+  bool refused = false;
+  while (!refused && posted_releases < kMaxReleases) {
+    const unsigned chan = idle[posted_releases % idle.size()];
+    const uint8_t tag = static_cast<uint8_t>(0x60 + posted_releases % 32);
+    refused = bench.command(chan, LAO_OP_RELEASE, tag, Expect::done()) != 0;
+    if (!refused) ++posted_releases;
+  }
+  bench.note("late handoff: %u releases taken before a queue was full, at sample %llu", posted_releases,
+             static_cast<unsigned long long>(bench.samples.sent));
+  bench.check(refused, "late handoff: %u releases taken and none refused, so no command was held",
+              posted_releases);
+  bench.check((bench.read(LAO_ACQ_STATUS) & 1) != 0, "late handoff: the search ended before the evaluator waited");
+
+  // wait for the search to end
+  const uint64_t search_end = posted + search_cycles / 2;
+  bool searched = false;
+  while (bench.cycle < posted + 3 * search_cycles + 200000) {
+    bench.run(1000);
+    if (bench.cycle > search_end && (bench.read(LAO_ACQ_STATUS) & 1) == 0) {
+      searched = true;
+      break;
+    }
+  }
+  bench.check(searched, "late handoff: the search was still busy long after the on-time one had ended");
+  const uint64_t result_sample = bench.samples.sent;
+  bench.wait_for([&] { return bench.samples.sent >= result_sample + 1500; }, 20000, "samples past the result");
+  const uint32_t dropped = bench.read(LAO_DROP_MEAS);
+  bench.check(results.empty(), "late handoff: acquisition record sent with the stream held");
+
+  // release the stream
+  const uint64_t released_at = bench.samples.sent;
+  bench.samples.strobe_samples.clear();
+  bench.sink.ready_probability = 1.0;
+  bench.wait_for([&] { return bench.records.pending(kHandoffChan) == 0; }, 50000, "the acquire completion");
+  for (unsigned chan : idle) {
+    bench.wait_for([&] { return bench.records.pending(chan) == 0; }, 50000, "the release completions");
+  }
+  bench.stall_limit = saved_stall;
+
+  // a channel started by the handoff would have dumped within two code periods
+  const uint64_t period = static_cast<uint64_t>(std::llround(kAcqCodeLen * kTwo32 / std::max<uint32_t>(code_rate, 1)));
+  uint64_t until = bench.samples.sent;
+  for (const AcqRecord& record : results) until = std::max(until, record.time_at);
+  until += 2 * period + 500;
+  bench.wait_for([&] { return bench.samples.sent >= until; }, 12 * period + 20000, "samples past the handoff");
+  detach(bench);
+  bench.run(3000);
+  stop_listening(bench);
+
+  // acquisition record sent or dropped, never both
+  const uint32_t drops = bench.read(LAO_DROP_ACQ) - drops_before;
+  bench.note("late handoff: stream held from sample %llu to %llu, %u measurements and %u acquisition records dropped",
+             static_cast<unsigned long long>(hold_from), static_cast<unsigned long long>(released_at), dropped,
+             drops);
+  bench.check(dropped > 0, "late handoff: no measurement record dropped, so the FIFO never filled");
+  bench.check((results.size() == 1 && drops == 0) || (results.empty() && drops == 1),
+              "late handoff: %zu acquisition records seen and DROP_ACQ up by %u, expected exactly one of the two",
+              results.size(), drops);
+  if (results.size() == 1) {
+    const AcqRecord& record = results.front();
+    bench.check(record.detected && record.tag == 0xB2, "late handoff: record detected %u tag 0x%02x",
+                record.detected, record.tag);
+    bench.check(released_at + kStartLead > record.time_at,
+                "late handoff: stream released at sample %llu, handoff at %llu is not late",
+                static_cast<unsigned long long>(released_at), static_cast<unsigned long long>(record.time_at));
+  }
+  bench.check(bench.acq.compared() == compared + results.size() && bench.acq.mismatches() == mismatches,
+              "late handoff: %u acquisition records compared with the model, %u mismatches",
+              bench.acq.compared() - compared, bench.acq.mismatches() - mismatches);
+
+  // acquire failed late, channel left idle
+  const auto& status = bench.records.status[kHandoffChan];
+  bench.check(status.size() == 1 && status.back().tag == 0xB2 && status.back().completion == LAO_FAILED &&
+                  status.back().reason == kReasonHandoffLate,
+              "late handoff: %zu status records, last completion %d reason %d, expected failed (3) reason %u",
+              status.size(), status.empty() ? -1 : status.back().completion,
+              status.empty() ? -1 : status.back().reason, kReasonHandoffLate);
+  const uint32_t last = bench.read(LAO_CH_BASE(kHandoffChan) + LAO_CH_LAST_STATUS);
+  bench.check(LAO_LAST_TAG(last) == 0xB2 && LAO_LAST_OPCODE(last) == LAO_OP_ACQUIRE &&
+                  LAO_LAST_COMPLETION(last) == LAO_FAILED && LAO_LAST_REASON(last) == kReasonHandoffLate,
+              "late handoff: LAST_STATUS 0x%05x, expected acquire 0xB2 failed reason %u", last, kReasonHandoffLate);
+  const uint32_t state = state_word(bench, kHandoffChan);
+  bench.check(LAO_STATE_STATE(state) == LAO_IDLE && !(state & LAO_STATE_IN_FLIGHT),
+              "late handoff: STATE 0x%05x, expected IDLE with no command in flight", state);
+  bench.check(bench.records.dumps[kHandoffChan].empty(), "late handoff: channel %u sent %zu dumps", kHandoffChan,
+              bench.records.dumps[kHandoffChan].size());
+  tests::drain_commands(bench, 0xEE);
+}
+
+LAO_TEST(review_handoff_late, "top-review-handoff-late") {
+  const OnTimeRun run = handoff_on_time(bench, false);
+  handoff_late(bench, run.search_cycles);
 }
 
 // HANDOFF BEHIND A BACKLOG OF RETUNES
@@ -357,6 +510,15 @@ OnTimeRun handoff_on_time(Bench& bench) {
 // so the status record that ends each track command waits for space and holds its channel. The
 // result must still be taken, its acquisition record dropped and counted, and the handoff made on
 // time.
+//
+// This is the case of the design review, and no trial of it can make the handoff late. That needs
+// the take more than 192 samples after T_h, 576 cycles at 120 Msps. Behind 23 channels with a
+// command waiting the result is taken within 17 + 14 x 23 + 11 = 350 cycles of its offer, because
+// none of them has an acquisition result or pull-in failure to serve, and a status record that
+// waits for space holds only its own channel. The 578 cycles of the review are
+// 17 + 14 x 22 + 11 x 23, as if each start were served like a result. Every trial therefore expects
+// done. An on-time run comes first and gives the time from the acquire to the offer, which places
+// the retunes.
 
 constexpr uint32_t kFillerCodeLen = 65;
 constexpr unsigned kFillerEpoch = 4200;   // samples, one epoch per dump
@@ -643,8 +805,8 @@ void handoff_backlog(Bench& bench, const OnTimeRun& probe, const BacklogTrial& t
 }
 
 // The retune writes end just before the offer, or begin about one round of 14-cycle turns ahead of it.
-LAO_TEST(review_handoff_late, "top-review-handoff-late") {
-  const OnTimeRun run = handoff_on_time(bench);
+LAO_TEST(review_handoff_retunes, "top-review-handoff-retunes") {
+  const OnTimeRun run = handoff_on_time(bench, true);
   const BacklogTrial trials[] = {{140, false, 0xC0}, {330, false, 0xD0}, {140, true, 0xE0}};
   for (const BacklogTrial& trial : trials) handoff_backlog(bench, run, trial);
 }

@@ -2,7 +2,7 @@ REVIEW_TESTS := top-review-side-narrow top-review-align top-review-sync top-revi
                 top-review-sync-range top-review-cycles top-review-meas-pair top-review-mode-doppler \
                 top-review-drift top-review-rates top-review-handoff-release top-review-acq-cancel \
                 top-review-cancel top-review-slew
-REVIEW_TESTS += top-review-handoff-late top-review-cmd-strobe
+REVIEW_TESTS += top-review-handoff-late top-review-handoff-retunes top-review-cmd-strobe
 REVIEW_TESTS += top-review-tload-acq top-review-tload-start
 REVIEW_TESTS += top-review-acq-abort
 TESTS += $(REVIEW_TESTS)
