@@ -51,7 +51,7 @@ pnr_block_flags = $(PNR_FLAGS_$(1))
 
 # pnr_run(WORK_DIR,CONFIG,NETLIST,TARGET,VARIABLES), VARIABLES as NAME=VALUE for the config
 pnr_run = (mkdir -p $(1) && cd $(1) && \
-  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
+  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(addprefix -f ,$(PNR_RULES)) DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
     OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(3) $(PNR_FLAGS) $(5) $(4) \
     > $(1)/flow.log 2>&1 || { tail -30 $(1)/flow.log; exit 1; })
 
