@@ -86,8 +86,17 @@ synth-units: $(addprefix synth-full-,$(SYN_UNITS))
 # PNR_JOBS of them side by side. A layout of a large block takes up to 9 GB. pnr_check(SIGNOFF_FILE)
 # prints the figures of signoff.tcl and fails on a negative slack at either corner, an unrouted net
 # or a violation left by the router. A missing figure fails too.
-PNR_BLOCKS ?= intake nco rep corr trk acq ctl cmdq reduced
+# Every unit of the tracking block is laid out on its own (the units above 40,000 cells with one
+# engine, the acquisition engine at full size), with the command queue of control and the reduced
+# build; the front end is laid out whole in both builds.
+PNR_BLOCKS ?= intake nco rep corr trk acq ctl cmdq reduced $(IFM_BLOCKS)
 PNR_JOBS   ?= 2
+
+# The stock flow's Makefile is read with the rules of flow_rules.mk after it.
+PNR_RULES := $(SYN_ROOT)/flow_rules.mk
+
+# The synthesized netlists that run from unknown values in make pnr, of the blocks it lays out.
+PNR_GATE_SIMS = $(addprefix gate-sim-,$(filter intake reduced $(IFM_BLOCKS),$(PNR_BLOCKS)))
 
 pnr_check = (cat $(1) && awk '{ seen[$$1] = 1 } \
     /_slack_/ && $$2 < 0 { bad = bad " " $$1 } \
@@ -99,8 +108,18 @@ pnr_check = (cat $(1) && awk '{ seen[$$1] = 1 } \
 pnr_results = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
 pnr_reports = $(PNR_BUILD)/$(1)/reports/asap7/$(1)/base
 
+# make pnr is the release check: each block is synthesized, laid out and checked, and its routed
+# netlist is proved equal to the RTL (pnr-signoff-<block>); then the synthesized netlists of the
+# intake unit, the reduced build and both front end builds run from unknown values. Every step runs
+# even when an earlier one failed, and any failure fails the target.
 pnr:
-	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_BLOCKS))
+	@status=0; \
+	 $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-signoff-,$(PNR_BLOCKS)) || status=1; \
+	 $(MAKE) --no-print-directory -k $(PNR_GATE_SIMS) || status=1; \
+	 [ $$status -eq 0 ] || { echo "make pnr failed, see the messages above" >&2; exit 1; }
+
+pnr-signoff-%: pnr-%
+	@$(MAKE) --no-print-directory equiv-pnr-$*
 
 pnr-%: synth-%
 	@echo "layout of $*"
