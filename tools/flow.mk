@@ -8,8 +8,9 @@ SYN_MEM_BITS ?= 65536
 
 # syn_run(OUT_DIR,TOP,FILELISTS,PARAMS,LIBS,DONT_USE,SDC)
 # FILELISTS are read as -F lists, PARAMS are NAME=VALUE. Writes OUT_DIR/netlist.v, reference.v, the
-# stages for the equivalence checker and the reports, and fails on any error of the run.
-syn_run = (mkdir -p $(1) && cd $(1) && \
+# stages for the equivalence checker and the reports, and fails on any error of the run. OUT_DIR is
+# emptied first, so no netlist, report or proof of an earlier run is left in it.
+syn_run = (rm -rf $(1) && mkdir -p $(1) && cd $(1) && \
   $(GATESYN) $(SYN_SCRIPT) top=$(2) out=$(1) sdc=$(7) threads=$(SYN_THREADS) \
     mem_max_bits=$(SYN_MEM_BITS) $(addprefix lib=,$(5)) $(foreach pattern,$(6),'dont_use=$(pattern)') \
     $(addprefix filelist=,$(3)) $(addprefix param=,$(4)) > $(1)/synth.log 2>&1 || \
