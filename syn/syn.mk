@@ -84,8 +84,9 @@ synth-units: $(addprefix synth-full-,$(SYN_UNITS))
 # LAYOUT
 # PNR_BLOCKS are laid out from their synthesized netlists, to the final report at both corners,
 # PNR_JOBS of them side by side. A layout of a large block takes up to 9 GB. pnr_check(SIGNOFF_FILE)
-# prints the figures of signoff.tcl and fails on a negative slack at either corner, an unrouted net
-# or a violation left by the router. A missing figure fails too.
+# prints the figures of signoff.tcl and fails on a negative slack at either corner, a corner with no
+# timed path, an unrouted net, a violation left by the router, a finding of the constraint check or
+# a port without both a minimum and a maximum delay. A missing figure fails too.
 # Every unit of the tracking block is laid out on its own (the units above 40,000 cells with one
 # engine, the acquisition engine at full size), with the command queue of control and the reduced
 # build; the front end is laid out whole in both builds.
@@ -99,9 +100,10 @@ PNR_RULES := $(SYN_ROOT)/flow_rules.mk
 PNR_GATE_SIMS = $(addprefix gate-sim-,$(filter intake reduced $(IFM_BLOCKS),$(PNR_BLOCKS)))
 
 pnr_check = (cat $(1) && awk '{ seen[$$1] = 1 } \
-    /_slack_/ && $$2 < 0 { bad = bad " " $$1 } \
-    /^(unrouted_nets|route_drc) / && $$2 != "0" { bad = bad " " $$1 } \
-    END { n = split("setup_slack_WC hold_slack_WC setup_slack_BC hold_slack_BC unrouted_nets route_drc", need, " "); \
+    /_slack_/ && ($$2 < 0 || $$2 >= 1e20) { bad = bad " " $$1 } \
+    /^(unrouted_nets|route_drc|constraint_findings|ports_without_min_max) / && $$2 != "0" { bad = bad " " $$1 } \
+    END { n = split("setup_slack_WC hold_slack_WC setup_slack_BC hold_slack_BC unrouted_nets route_drc " \
+                    "constraint_findings ports_without_min_max", need, " "); \
           for (i = 1; i <= n; i++) if (!(need[i] in seen)) bad = bad " missing:" need[i]; \
           if (bad != "") { print "layout fails:" bad > "/dev/stderr"; exit 1 } }' $(1))
 
