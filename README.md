@@ -116,8 +116,9 @@ equivalence and gate-level runs are outside CI.
 | `make model-acq-curve` | detection and false detection of aided acquisition against the noncoherent step count, on the acquisition model |
 | `make synth`, `make synth-<unit>`, `make synth-reduced` | synthesis of the default build, of one unit, or of the one-engine build without acquisition, at the ASAP7 slow corner |
 | `make synth-units` | synthesis of every unit at full size |
-| `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners, and equivalence of the routed netlist with the RTL |
-| `make pnr`, `make equiv` | every block of `PNR_BLOCKS`, `PNR_JOBS` (2) side by side |
+| `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners with its check, and equivalence of the routed netlist with the RTL |
+| `make pnr` | the release check of layout: every block of `PNR_BLOCKS` (all blocks of both IPs) synthesized, laid out, checked and its routed netlist proved equal to the RTL, `PNR_JOBS` (2) blocks side by side, then the gate-level runs of the intake, reduced and front end netlists; any miss fails it |
+| `make equiv` | both netlists of every block of `PNR_BLOCKS` proved equal to the RTL |
 | `make figures` | the synthesis and layout tables below, from the reports of those runs; a missing report or figure fails |
 | `make gate-sim` | the synthesized intake and reduced-build netlists started from X in the simulator |
 
@@ -170,10 +171,15 @@ second the synthesis tool's estimate of the layout.
 | default build | -81.2 ps | +0.0 ps | 925,486 | 219,252 | 151 |
 | reduced build | +85.5 ps | +37.0 ps | 183,193 | 49,300 | 87 |
 
-Layout runs at both corners (slow and fast). The NCO, replica, correlator, loop and control blocks
-are built with one engine, the acquisition engine at full size, `cmdq` is the command queue of
-control on its own, and `reduced` is the whole design at one engine without acquisition. Both
-netlists of each block are proved equal to the RTL.
+Layout runs at both corners (slow and fast), from one config (`syn/config.mk`) and the SDC of
+each IP. The default build is past 40,000 cells, so the tracking block is laid out unit by unit,
+and every unit is laid out: intake at full size, the NCO, replica, correlator, loop and control
+units with one engine (each is past 40,000 cells at eight engines; the loop unit does not shrink
+with the engines but keeps the one-engine build of the others), and the acquisition engine whole at
+full size. `cmdq` is the command queue of control on its own, and `reduced` is the whole design at
+one engine without acquisition. The front end is laid out whole in both builds (`ifm`, four
+stages and a look-ahead of 128, and `ifm_min`). Both netlists of each block are proved equal to
+the RTL.
 
 | block | setup / hold, slow | setup / hold, fast | router DRC | unrouted nets | instances | synthesized netlist | routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -233,10 +239,22 @@ or hang is known in the RTL since the faults of the review at the ports were men
   The acquisition engine (+31.9 ps), the correlator (+51.2 ps) and the reduced build (+85.5 ps)
   meet the clock by less than 100 ps. The runs are listed in `tools/README.rst`.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, nco, corr, trk, acq, ctl, cmdq and the reduced build (table above), with the hold repair
-  of the acquisition, loop and reduced blocks aimed 25 ps past zero and the loop unit placed at
-  30 % (`syn/config.mk` gives the reasons). The replica block has no layout on this RTL, so it has
-  no layout figure in this release.
+  every block (table above), with the hold repair of the acquisition, loop and reduced blocks
+  aimed 25 ps past zero and the loop unit placed at 30 % (`syn/config.mk` gives the reasons). The
+  thinnest hold margins are +2.8 ps at the slow corner on nco and +4.7 ps at the fast corner on
+  acq.
+- The layout check times the ports against a virtual clock whose latency follows the arrival of
+  the clock tree, in the router's own timing, through the final report (`tools/README.rst`). The
+  constraints file that the flow writes beside each layout (`6_final.sdc`) holds that latency as
+  one early and one late value for both corners. A review re-timed every layout with the open
+  timer from that file, the routed netlist and its parasitics: there the fast-corner hold of output
+  ports reads negative on 10 of 11 blocks, down to -51.8 ps on acq, -40.4 ps on the reduced build
+  and -34.2 ps on ctl, and the slow-corner setup of ctl reads +237.2 ps. The router's timing of
+  the same files gives the figures of the table, so the written file is not a sign-off input; a
+  mode for each corner, which would write each corner's latency, was not tried.
+- The layout check does not count slew, capacitance or fan-out limits, which the requirements do
+  not name. The reduced build has one max-slew violation, on a hold buffer (413 ps against the
+  320 ps limit, in the flow's final report).
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
   pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
   router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
