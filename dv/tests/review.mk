@@ -40,6 +40,7 @@ REVIEW_ONE_TESTS := top-review-drift-4 top-review-drift-30 top-review-rates-20 t
 REVIEW_ONE_TESTS += top-review-code-eval
 REVIEW_ONE_TESTS += top-review-side-weak
 REVIEW_ONE_TESTS += top-review-wipe-meas top-review-wipe-retune
+REVIEW_ONE_TESTS += top-review-acq-cancel-handoff
 TESTS += $(REVIEW_ONE_TESTS)
 
 REVIEW_ONE_DIR := $(BUILD)/top-tb-review-one_engine
