@@ -256,6 +256,14 @@ or hang is known in the RTL since the faults of the review at the ports were men
   late handoff needs at 120 Msps. The design review case of 578 cycles (23 channels starting on one
   sample with retunes queued) has not been built as a port-level test. The late rule is checked at
   the unit level (`make test-ctl-handoff-late`).
+- `test-top-review-acq-cancel-handoff` fails on three of its 172 release cycles (listed in
+  `dv/known_issues.txt`). A release accepted 16 to 14 cycles before the acquisition record of a
+  search without a detection leaves lets the record out and counts it in `ACQ_COUNT`, yet the
+  acquire completes superseded instead of failed with reason 4. The record itself matches the
+  model, the channel ends IDLE and the searches after it are bit-exact. A detecting search meets
+  the same cycles with a superseded completion, which is correct in either order, so the fault is
+  only seen without a detection. The test was run on its own (2 minutes 8 seconds on one core), not
+  in a run of `.ci/run`.
 - Below 40 dB-Hz a joint pilot channel takes lock only at the end of a side-peak confirmation run
   of 32 windows, so at 35 dB-Hz it reports lock at dump 1,024 instead of 32. `PULL_IN` must be at
   least 1,024 for a channel that may start below 40 dB-Hz, and a release-length joint tracking run
