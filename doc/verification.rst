@@ -567,6 +567,17 @@ the interface specification.
        release of channel 2 is swept from 0 to 160 cycles after the acquire, with 50 and with 30
        cycles before it, each trial from reset. The queued search must read ACQUIRING with no
        range error and no rejected completion, and both records must match the acquisition model.
+   * - ``top-review-acq-cancel-handoff``
+     - One-engine build. A two-bin search on a 20 Msps signal with a 256-chip code, once on the
+       signal's code (detected in the bin off the aided one, so the handoff has a bin correction) and
+       once on a code not in the signal. A release of the channel is swept one cycle at a time from
+       33 cycles before the last read that finds the undetected search busy, which is about where
+       the detecting search decides, to 8 cycles after the record leaves. Each trial runs from reset. A release evaluated
+       before the result is written must send no record, one after the record must find it sent,
+       and the acquire must complete superseded, or failed with reason 4 once a result without a
+       detection was taken. The channel must end IDLE with nothing running, and a new search on the
+       channel and one on channel 1 must match the acquisition model. It fails on three cycles of the
+       undetected search (see the known issues).
    * - ``top-review-wipe-meas``
      - One-engine build, track-E5a with ``SYNC_EN`` and no secondary phase. ``STATE`` [16] and the
        measurement record's w6 [20] must read 0 from the sync report until the first dump that

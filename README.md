@@ -314,8 +314,9 @@ or hang is known in the RTL since the faults of the review at the ports were men
   `OVERRUN_COUNT` are cleared by any write. `LOOP3` [23:20] is not listed. In the front end's
   smallest build `BLANK_WIN` resets its pre-blanking window to 112, outside 0 to `LOOKAHEAD` - 1.
 - An abort during the handoff multiplies of a search is handled by the same clear of the
-  multiplier and checked by the acquisition checker in every test, but no test places a cancel
-  there.
+  multiplier and checked by the acquisition checker in every test. `test-top-review-acq-cancel-handoff`
+  places a release at every cycle from before the search decides until its record has left, but
+  the ports do not show which of those cycles the cancel meets inside the engine.
 - The channel table of `test-top-reset` masks each read with the implemented bits, so it cannot
   see a reserved bit that reads back. `test-top-regs-reserved` covers that case.
 - A time load before an acquire's request reaches the engine is taken to reach the sample stream
