@@ -125,12 +125,8 @@ void run_trial(Bench& bench, const Scenario& scenario, Trial& trial, unsigned nu
     trial.doppler_error = static_cast<double>((number * 37) % 101) - 50.0;
     trial.delay = 0.5 * delays;
   }
-  double first = truth.code_chip + truth.code_frac / accept::kTwo32 - trial.delay * delay_chips;
-  int sec_shift = 0;
-  if (first < 0) {
-    first += kCodeLen;
-    sec_shift = -1;
-  }
+  // the true phase sits trial.delay delays into the window, not always in its middle
+  const tests::SearchStart start = tests::search_start(truth, trial.delay * delay_chips, kCodeLen, sec_len);
   const double freq_error = trial.doppler_error / scenario.sample_rate * accept::kTwo32;
   const int32_t carr_freq = static_cast<int32_t>(truth.carr_freq - std::lround(freq_error));
   const uint32_t code_rate =
@@ -142,16 +138,12 @@ void run_trial(Bench& bench, const Scenario& scenario, Trial& trial, unsigned nu
   bench.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(carr_freq));
   bench.write_ok(base + LAO_CH_ST_CODE_RATE, code_rate);
   bench.write_ok(base + LAO_CH_ST_ACQ_SEARCH, search_word(scenario));
-  bench.write_ok(base + LAO_CH_ST_ACQ_START, static_cast<uint32_t>(first));
+  bench.write_ok(base + LAO_CH_ST_ACQ_START, start.chip);
   bench.write_ok(base + LAO_CH_ST_ACQ_BIN,
                  static_cast<uint32_t>(std::lround(scenario.bin_spacing / scenario.sample_rate * accept::kTwo32)));
   bench.write_ok(base + LAO_CH_ST_ACQ_TEST, scenario.ratio);
-  uint8_t sec_phase[4];
-  for (unsigned k = 0; k < 4; ++k) {
-    sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + sec_shift + sec_len[k]) % sec_len[k]);
-  }
   bench.write_ok(base + LAO_CH_ST_SEC_PHASE,
-                 LAO_SEC_PHASE(sec_phase[0], sec_phase[1], sec_phase[2], sec_phase[3]));
+                 LAO_SEC_PHASE(start.sec_phase[0], start.sec_phase[1], start.sec_phase[2], start.sec_phase[3]));
   bench.write_ok(base + LAO_CH_ST_FLAGS, LAO_ST_FLAGS_SEC_VALID);
   bench.write_ok(base + LAO_CH_REC_EN, 0);
   const uint8_t tag = static_cast<uint8_t>(0xA0 + number % 64);

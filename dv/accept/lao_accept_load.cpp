@@ -390,16 +390,7 @@ void LoadScenario::acquire(unsigned chan, bool present, unsigned bins, unsigned 
   const uint64_t capture = bench_.samples.sent + 60;
   const lao::NcoStart truth = generator_->nco_start(capture);
   const double window = 256.0 * 4.0 * truth.code_rate / accept::kTwo32;
-  double first = truth.code_chip + truth.code_frac / accept::kTwo32 - 0.5 * window;
-  int shift = 0;
-  if (first < 0) {
-    first += kSignalCodeLen;
-    shift = -1;
-  }
-  uint8_t sec[4];
-  for (unsigned k = 0; k < 4; ++k) {
-    sec[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + kSignalSecLen[k]) % kSignalSecLen[k]);
-  }
+  const tests::SearchStart start = tests::centred_search(truth, window, kSignalCodeLen, kSignalSecLen);
   bench_.write_ok(base + LAO_CH_CODE_LEN, kSignalCodeLen);
   bench_.write_ok(base + LAO_CH_SEC_LEN,
                   LAO_SEC_LEN(kSignalSecLen[0], kSignalSecLen[1], kSignalSecLen[2], kSignalSecLen[3]));
@@ -408,15 +399,16 @@ void LoadScenario::acquire(unsigned chan, bool present, unsigned bins, unsigned 
   // one block, two halfband stages for 120 Msps, handoff to joint tracking
   bench_.write_ok(base + LAO_CH_ST_ACQ_SEARCH,
                   ((bins - 1) << 8) | ((periods - 1) << 16) | ((steps - 1) << 20) | (2u << 24));
-  bench_.write_ok(base + LAO_CH_ST_ACQ_START, static_cast<uint32_t>(first));
+  bench_.write_ok(base + LAO_CH_ST_ACQ_START, start.chip);
   bench_.write_ok(base + LAO_CH_ST_ACQ_BIN,
                   static_cast<uint32_t>(std::lround(500.0 / kSampleRate * accept::kTwo32)));
   bench_.write_ok(base + LAO_CH_ST_ACQ_TEST, 0x30);
-  bench_.write_ok(base + LAO_CH_ST_SEC_PHASE, LAO_SEC_PHASE(sec[0], sec[1], sec[2], sec[3]));
+  bench_.write_ok(base + LAO_CH_ST_SEC_PHASE, LAO_SEC_PHASE(start.sec_phase[0], start.sec_phase[1], start.sec_phase[2],
+                                                              start.sec_phase[3]));
   bench_.write_ok(base + LAO_CH_ST_FLAGS, LAO_ST_FLAGS_SEC_VALID);
   bench_.write_ok(base + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
   channels_[chan].settings.sec_valid = true;
-  for (unsigned k = 0; k < 4; ++k) channels_[chan].settings.sec_phase[k] = sec[k];
+  for (unsigned k = 0; k < 4; ++k) channels_[chan].settings.sec_phase[k] = start.sec_phase[k];
   bench_.command(chan, LAO_OP_ACQUIRE, tag_++, expect);
   cover(LAO_OP_ACQUIRE, state, CLASS_LEGAL);
 }

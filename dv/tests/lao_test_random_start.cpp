@@ -76,16 +76,7 @@ void acquire(Bench& bench, lao::SignalGenerator& generator, unsigned chan) {
   const lao::NcoStart truth = generator.nco_start(capture);
   const unsigned stages = 2;
   const double window = 256.0 * (1 << stages) * truth.code_rate / kTwo32;
-  double first = truth.code_chip + truth.code_frac / kTwo32 - window / 2.0;
-  int shift = 0;
-  if (first < 0) {
-    first += kCodeLen;
-    shift = -1;
-  }
-  uint8_t sec_phase[4];
-  for (unsigned k = 0; k < 4; ++k) {
-    sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + kSecLen[k]) % kSecLen[k]);
-  }
+  const tests::SearchStart start = tests::centred_search(truth, window, kCodeLen, kSecLen);
 
   const uint32_t base = LAO_CH_BASE(chan);
   bench.write_ok(base + LAO_CH_CODE_LEN, kCodeLen);
@@ -93,11 +84,11 @@ void acquire(Bench& bench, lao::SignalGenerator& generator, unsigned chan) {
   bench.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(truth.carr_freq));
   bench.write_ok(base + LAO_CH_ST_CODE_RATE, truth.code_rate);
   bench.write_ok(base + LAO_CH_ST_ACQ_SEARCH, stages << 24);
-  bench.write_ok(base + LAO_CH_ST_ACQ_START, static_cast<uint32_t>(first));
+  bench.write_ok(base + LAO_CH_ST_ACQ_START, start.chip);
   bench.write_ok(base + LAO_CH_ST_ACQ_BIN, static_cast<uint32_t>(kBinStep));
   bench.write_ok(base + LAO_CH_ST_ACQ_TEST, 0x20);
   bench.write_ok(base + LAO_CH_ST_SEC_PHASE,
-                 LAO_SEC_PHASE(sec_phase[0], sec_phase[1], sec_phase[2], sec_phase[3]));
+                 LAO_SEC_PHASE(start.sec_phase[0], start.sec_phase[1], start.sec_phase[2], start.sec_phase[3]));
   bench.write_ok(base + LAO_CH_ST_FLAGS, LAO_ST_FLAGS_SEC_VALID);
   bench.write_ok(base + LAO_CH_REC_EN, 0);
 

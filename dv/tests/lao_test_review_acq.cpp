@@ -83,8 +83,7 @@ void stage_search(Bench& bench, unsigned chan, const Search& search, uint32_t co
 struct Aiding {
   int32_t carr_freq;
   uint32_t code_rate;
-  uint32_t start_chip;
-  uint8_t sec_phase[4];
+  tests::SearchStart start;
 };
 
 int32_t rate_step_of(int32_t bin_step) { return static_cast<int32_t>((int64_t(bin_step) * 144010) >> 24); }
@@ -97,17 +96,7 @@ Aiding aid(const lao::SignalGenerator& generator, uint64_t capture, const uint8_
   aiding.carr_freq = truth.carr_freq - offset_bins * bin_step;
   const int64_t rate_offset = offset_bins * int64_t(rate_step_of(bin_step));
   aiding.code_rate = static_cast<uint32_t>(int64_t(truth.code_rate) - rate_offset);
-  const double length = generator.code_len();
-  double first = truth.code_chip + truth.code_frac / kTwo32 - window_chips / 2.0;
-  int shift = 0;
-  if (first < 0) {
-    first += length;
-    shift = -1;
-  }
-  aiding.start_chip = static_cast<uint32_t>(first);
-  for (unsigned k = 0; k < 4; ++k) {
-    aiding.sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + sec_len[k]) % sec_len[k]);
-  }
+  aiding.start = tests::centred_search(truth, window_chips, generator.code_len(), sec_len);
   return aiding;
 }
 
@@ -233,7 +222,7 @@ SearchOutcome run_search(Bench& bench, const SearchRun& run) {
   const Aiding aiding = aid(generator, command_time + 100, sec_len, kBinStep, run.offset_bins, window);
   stage_search(bench, run.chan, run.search, run.code_len, sec_len, aiding.carr_freq, aiding.code_rate,
                kBinStep,
-               aiding.start_chip, aiding.sec_phase, true);
+               aiding.start.chip, aiding.start.sec_phase, true);
   bench.write_ok(LAO_CH_BASE(run.chan) + LAO_CH_ST_CARR_PHASE, 0x9E3779B9u ^ (uint32_t(run.tag) << 24));
   bench.write_ok(LAO_CH_BASE(run.chan) + LAO_CH_REC_EN, 0);
   const unsigned compared = bench.acq.compared();
@@ -392,7 +381,7 @@ LAO_TEST(review_handoff_release, "top-review-handoff-release") {
   const double window = 256.0 * 4 * generator.nco_start(command_time).code_rate / kTwo32;
   const Aiding aiding = aid(generator, command_time + 100, sec_len, kBinStep, 0, window);
   stage_search(bench, chan, search, kCodeLen, sec_len, aiding.carr_freq, aiding.code_rate, kBinStep,
-               aiding.start_chip, aiding.sec_phase, true);
+               aiding.start.chip, aiding.start.sec_phase, true);
   bench.write_ok(LAO_CH_BASE(chan) + LAO_CH_REC_EN, LAO_REC_EN_DUMP | LAO_REC_EN_MEAS);
   bench.command(chan, LAO_OP_ACQUIRE, 0xB1, Expect::superseded());
 

@@ -172,19 +172,9 @@ uint32_t stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGener
   Search search;
   search.bins = 3;
   const double window = 256.0 * 4 * truth.code_rate / kTwo32;
-  double first = truth.code_chip + truth.code_frac / kTwo32 - window / 2.0;
-  int shift = 0;
-  if (first < 0) {
-    first += kAcqCodeLen;
-    shift = -1;
-  }
-  uint8_t sec_phase[4];
-  for (unsigned k = 0; k < 4; ++k) {
-    const unsigned length = setup.settings.sec_len[k];
-    sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + length) % length);
-  }
+  const tests::SearchStart start = tests::centred_search(truth, window, kAcqCodeLen, setup.settings.sec_len);
   stage_search(bench, kHandoffChan, search, kAcqCodeLen, setup.settings.sec_len, truth.carr_freq,
-               truth.code_rate, kBinStep, static_cast<uint32_t>(first), sec_phase, true);
+               truth.code_rate, kBinStep, start.chip, start.sec_phase, true);
   return truth.code_rate;
 }
 

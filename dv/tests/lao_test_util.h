@@ -246,6 +246,37 @@ inline lao::ChannelSettings start_on_signal(const lao::SignalGenerator& generato
   return s;
 }
 
+// AIDED SEARCH WINDOW
+// First chip of a window that starts `lead` chips ahead of the true code phase, and the secondary
+// indices of that chip. A start below chip 0 wraps into the previous code period, so every
+// secondary index steps back by one.
+struct SearchStart {
+  uint32_t chip;
+  uint8_t sec_phase[4];
+};
+
+inline SearchStart search_start(const lao::NcoStart& truth, double lead, uint32_t code_len,
+                                const uint8_t sec_len[4]) {
+  double first = truth.code_chip + truth.code_frac / kTwo32 - lead;
+  int shift = 0;
+  if (first < 0) {
+    first += code_len;
+    shift = -1;
+  }
+  SearchStart start;
+  start.chip = static_cast<uint32_t>(first);
+  for (unsigned k = 0; k < 4; ++k) {
+    start.sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + sec_len[k]) % sec_len[k]);
+  }
+  return start;
+}
+
+// window of `window` chips with the true phase in its middle
+inline SearchStart centred_search(const lao::NcoStart& truth, double window, uint32_t code_len,
+                                  const uint8_t sec_len[4]) {
+  return search_start(truth, window / 2.0, code_len, sec_len);
+}
+
 // Code error of a measured phase against the truth, in chips, wrapped into half a code period.
 inline double code_error(const lao::SignalGenerator& generator, uint64_t sample, uint16_t chip,
                          uint32_t frac) {
