@@ -53,6 +53,7 @@ class WipeRun {
   unsigned gen_dumps_to_sync(uint8_t gen) const;
   uint64_t wipe_from() const;
   uint64_t first_wiped_dump() const;
+  void wipe_comes_on(uint64_t sync_boundary, bool measure_first_dump);
   void finish(const std::map<unsigned, uint8_t>& modes);
 
   lao::Model& model() { return model_; }
@@ -283,6 +284,28 @@ void WipeRun::check_meas_wipe(uint64_t sample, bool flag, bool wipe) {
   bench_.check(found, "no measurement record for sample %llu", static_cast<unsigned long long>(sample));
 }
 
+// The wipe comes on at the boundary after the sync dump that ends on `sync_boundary`, and control
+// sees it with the dump that starts there. With `measure_first_dump` a measurement is also taken
+// inside that dump, where w6 [20] must still read 0.
+void WipeRun::wipe_comes_on(uint64_t sync_boundary, bool measure_first_dump) {
+  next_epoch();
+  const uint64_t from = wipe_from();
+  bench_.check(from > sync_boundary && from < sync_boundary + kEpoch + kEpoch / 4,
+               "the model's wipe came on at %llu, the sync dump of generation %u ended at %llu",
+               static_cast<unsigned long long>(from), unsigned(model_.generation(static_cast<int>(kChan))),
+               static_cast<unsigned long long>(sync_boundary));
+  read_state("in the first dump of the wipe");
+  if (measure_first_dump) expect_meas_wipe(measure(), false, true);
+  step_to(from + kEpoch + kReportAfter);
+  read_state("after the first dump of the wipe");
+  step_to(from + kEpoch + kMeasClear);
+  expect_meas_wipe(measure(), true, true);
+  for (int n = 0; n < 3; ++n) {
+    next_epoch();
+    read_state("with the wipe on");
+  }
+}
+
 // Dumps of the generation up to and including the one behind its sync report.
 unsigned WipeRun::gen_dumps_to_sync(uint8_t gen) const {
   unsigned count = 0;
@@ -350,30 +373,12 @@ LAO_TEST(review_wipe_meas, "top-review-wipe-meas") {
   run.step_to(report_boundary + kReportAfter);
   run.wait_sync_event(1);
   run.read_state("after the sync report");
-  const uint64_t window_meas = run.measure();
+  run.expect_meas_wipe(run.measure(), false, false);
   run.step_to(report_boundary + kEpoch / 2);
   run.read_state("half way to the sync update");
   bench.check(!run.model().sec_wipe(kChan), "the model applied the sync update before its boundary");
 
-  // the wipe comes on at the next boundary, and control sees it with the dump that starts there
-  run.next_epoch();
-  const uint64_t from = run.wipe_from();
-  bench.check(from > report_boundary && from < report_boundary + kEpoch + kEpoch / 4,
-              "the model's wipe came on at %llu, the sync dump ended at %llu", static_cast<unsigned long long>(from),
-              static_cast<unsigned long long>(report_boundary));
-  run.read_state("in the first dump of the wipe");
-  const uint64_t early_meas = run.measure();
-  run.step_to(from + kEpoch + kReportAfter);
-  run.read_state("after the first dump of the wipe");
-  run.step_to(from + kEpoch + kMeasClear);
-  const uint64_t wiped_meas = run.measure();
-  for (int n = 0; n < 3; ++n) {
-    run.next_epoch();
-    run.read_state("with the wipe on");
-  }
-  run.expect_meas_wipe(window_meas, false, false);
-  run.expect_meas_wipe(early_meas, false, true);
-  run.expect_meas_wipe(wiped_meas, true, true);
+  run.wipe_comes_on(report_boundary, true);
   run.finish({{1, kMode}});
 }
 
@@ -422,7 +427,7 @@ LAO_TEST(review_wipe_retune, "top-review-wipe-retune") {
               static_cast<unsigned long long>(bench.records.status[kChan].back().time),
               static_cast<unsigned long long>(commit));
   run.read_state("after the retune");
-  const uint64_t off_meas = run.measure();
+  run.expect_meas_wipe(run.measure(), false, false);
 
   const uint64_t resync_boundary = run.hunt_sync(2, 5);
   const unsigned search_dumps = run.gen_dumps_to_sync(2);
@@ -431,21 +436,6 @@ LAO_TEST(review_wipe_retune, "top-review-wipe-retune") {
   run.step_to(resync_boundary + kReportAfter);
   run.wait_sync_event(2);
   run.read_state("after the second sync report");
-  run.next_epoch();
-  const uint64_t from = run.wipe_from();
-  bench.check(from > resync_boundary && from < resync_boundary + kEpoch + kEpoch / 4,
-              "the model's wipe came on at %llu, the second sync dump ended at %llu",
-              static_cast<unsigned long long>(from), static_cast<unsigned long long>(resync_boundary));
-  run.read_state("in the first dump of the wipe");
-  run.step_to(from + kEpoch + kReportAfter);
-  run.read_state("after the first dump of the wipe");
-  run.step_to(from + kEpoch + kMeasClear);
-  const uint64_t wiped_meas = run.measure();
-  for (int n = 0; n < 3; ++n) {
-    run.next_epoch();
-    run.read_state("with the wipe on");
-  }
-  run.expect_meas_wipe(off_meas, false, false);
-  run.expect_meas_wipe(wiped_meas, true, true);
+  run.wipe_comes_on(resync_boundary, false);
   run.finish({{1, kMode}, {2, kMode}});
 }
