@@ -3,44 +3,24 @@
 #include <string>
 #include <vector>
 
+#include "lao_test_fields.h"
 #include "lao_test_util.h"
 
 using tb::Bench;
 
 namespace {
 
+using register_fields::field_mask;
+using register_fields::Kind;
+using register_fields::Word;
+
 // FIELD TABLES
 // Typed from the register tables of the interface specification and of the loop processor note,
 // apart from the register header, so that a mask that is wrong in the design is not copied here.
-struct Field {
-  unsigned high;
-  unsigned low;
-};
-
-enum class Kind { Stored, ReadOnly };
-
-struct Word {
-  uint32_t offset;
-  const char* name;
-  Kind kind;
-  uint32_t reset;
-  std::vector<Field> fields;
-};
-
 constexpr uint32_t kChannelBase = 0x1000;
 constexpr uint32_t kChannelStride = 0x100;
 constexpr uint32_t kBuildOffset = 0x004;
 constexpr uint32_t kIdValue = 0x4C414F45;
-
-uint32_t field_mask(const std::vector<Field>& fields) {
-  uint32_t mask = 0;
-  for (const auto& field : fields) {
-    const unsigned width = field.high - field.low + 1;
-    const uint32_t ones = width >= 32 ? 0xFFFFFFFFu : ((1u << width) - 1);
-    mask |= ones << field.low;
-  }
-  return mask;
-}
 
 // CMD (0x80) is left out because every write to it queues a command. The command tests cover it.
 const std::vector<Word>& channel_words() {

@@ -19,13 +19,13 @@ TOP_TB_MODEL  := $(ROOT)/dv/model/lao_model.cpp $(ROOT)/dv/model/lao_loop_model.
                  $(ROOT)/dv/model/lao_acq_model.cpp \
                  $(ROOT)/dv/gen/lao_codes.cpp $(ROOT)/dv/gen/lao_siggen.cpp
 TOP_TB_CFLAGS := -CFLAGS "-std=c++17 -I$(ROOT)/sw -I$(ROOT)/dv/tb -I$(ROOT)/dv/tests \
-                 -I$(ROOT)/dv/model -I$(ROOT)/dv/gen"
+                 -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/dv/common"
 TOP_TB_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 TOP_TB_ARGS    = $(TOP_TB_VFLAGS) $(TOP_TB_CFLAGS) $(TOP_TB_RTL) $(TOP_TB_CPP) $(TOP_TB_MODEL)
 TOP_TB_DEPS   := $(wildcard $(RTL_DIR)/*.f $(RTL_DIR)/*/*.f $(RTL_DIR)/*/*.sv $(ROOT)/dv/bind/*.sv \
                    $(ROOT)/dv/macros/* \
                    $(ROOT)/dv/tb/* $(ROOT)/dv/tests/* $(ROOT)/dv/model/* $(ROOT)/dv/gen/* \
-                   $(ROOT)/sw/lao_regs.h)
+                   $(ROOT)/dv/common/* $(ROOT)/sw/lao_regs.h)
 
 TOP_TB_DIR  := $(BUILD)/top-tb-$(TOP_TB_BUILD)
 TOP_COV_DIR := $(BUILD)/top-cov-$(TOP_TB_BUILD)

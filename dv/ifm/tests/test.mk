@@ -26,12 +26,12 @@ IFM_TB_PLUSARGS_ifm_min     := +num_notch=1 +lookahead=16
 
 IFM_TB_CPP    := $(wildcard $(ROOT)/dv/ifm/tb/*.cpp) $(wildcard $(ROOT)/dv/ifm/tests/*.cpp) \
                  $(ROOT)/dv/ifm/model/lao_ifm_model.cpp
-IFM_TB_CFLAGS := -CFLAGS "-std=c++17 -I$(ROOT)/dv/ifm/tb -I$(ROOT)/dv/ifm/model"
+IFM_TB_CFLAGS := -CFLAGS "-std=c++17 -I$(ROOT)/dv/ifm/tb -I$(ROOT)/dv/ifm/model -I$(ROOT)/dv/common"
 IFM_TB_VFLAGS := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique
 IFM_TB_BIND   := $(wildcard $(ROOT)/dv/ifm/bind/*.sv)
 IFM_TB_DEPS   := $(wildcard $(RTL_DIR)/ifm/*.sv $(RTL_DIR)/ifm/*.f $(RTL_DIR)/ifm/builds/*.f \
                    $(RTL_DIR)/common/*.sv $(ROOT)/dv/ifm/bind/*.sv $(ROOT)/dv/ifm/tb/* \
-                   $(ROOT)/dv/ifm/tests/*.cpp $(ROOT)/dv/ifm/model/lao_ifm_model.*)
+                   $(ROOT)/dv/ifm/tests/*.cpp $(ROOT)/dv/ifm/model/lao_ifm_model.* $(ROOT)/dv/common/*)
 
 ifm_tb_dir = $(BUILD)/ifm-tb-$(1)
 

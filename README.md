@@ -71,7 +71,7 @@ acquisition engine hands code phase and Doppler to a channel. The reference flow
 | --- | --- |
 | `rtl/` | RTL, one folder per unit, `.f` file lists (`rtl/lao.f`, `rtl/builds/*.f` for each shipped build), macro pin lists in `rtl/macros/`; the front end in `rtl/ifm/` with its builds in `rtl/ifm/builds/` |
 | `sw/lao_regs.h`, `sw/lao_ifm_regs.h` | register maps for software, also used by the testbenches |
-| `dv/` | bound checkers, unit testbenches, the C++ top-level harness, generator and reference models, macro simulation models, formal harnesses, coverage and mutant scripts; the front end's in `dv/ifm/` |
+| `dv/` | bound checkers, unit testbenches, the C++ top-level harness, generator and reference models, macro simulation models, formal harnesses, coverage and mutant scripts; the front end's in `dv/ifm/`, and the register table rows that both top-level harnesses read in `dv/common/` |
 | `doc/` | interface specification, arithmetic, loop, acquisition and memory notes, design review, test plan, verification; the front end's in `doc/ifm/` |
 | `syn/` | constraints and layout settings |
 | `tools/` | the commands of the simulator, synthesis, router and equivalence checker (see `tools/README.rst`) |
