@@ -149,8 +149,8 @@ otherwise.
 | side-peak recovery | 3 of 3 corrected (shortened). At release length, on the RTL with the side-peak lock, 20 of 20 corrected within 100 dumps (reported at dump 32, 64 or 96) and settled within 0.029 chip, 32,695,239 cycles | `make test-accept-sidepeak`, `make test-accept-sidepeak ACCEPT_LENGTH=full` |
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; at release length (5 steps of 4 ms) 1 of 50 batches ended, detected with the signal and not without it, bit-exact (Known issues) | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
-| synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
-| gate level | the synthesized intake and reduced-build (183,193 cells) netlists leave reset from X with every control output known and pass their register test; the reduced build was run again on this revision, the intake netlist, whose RTL is unchanged, was not | `make gate-sim` |
+| synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
+| gate level | the synthesized intake and reduced-build (183,193 cells) netlists leave reset from X with every control output known and pass their register test; both ran on this revision in `make pnr` | `make gate-sim`, `make pnr` |
 
 ### Synthesis and layout
 
@@ -185,17 +185,20 @@ the RTL.
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
 | nco | +712.9 ps / +2.8 ps | +1184.0 ps / +9.1 ps | 0 | 0 | 73,064 | proved | proved |
+| rep | +848.0 ps / +23.7 ps | +1173.7 ps / +9.1 ps | 0 | 0 | 118,106 | proved | proved |
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
 | trk | +372.0 ps / +66.0 ps | +1054.3 ps / +18.1 ps | 0 | 0 | 248,100 | proved | proved |
 | acq | +502.7 ps / +45.8 ps | +894.9 ps / +4.7 ps | 0 | 0 | 682,114 | proved | proved |
 | ctl | +279.6 ps / +29.5 ps | +863.8 ps / +7.0 ps | 0 | 0 | 174,236 | proved | proved |
 | cmdq | +967.6 ps / +21.9 ps | +1219.6 ps / +9.7 ps | 0 | 0 | 20,193 | proved | proved |
 | reduced | +429.9 ps / +65.2 ps | +921.4 ps / +10.6 ps | 0 | 0 | 652,016 | proved | proved |
+| ifm | +435.8 ps / +44.2 ps | +1280.2 ps / +7.5 ps | 0 | 0 | 264,208 | proved | proved |
+| ifm_min | +395.3 ps / +18.5 ps | +1246.5 ps / +7.3 ps | 0 | 0 | 79,701 | proved | proved |
 
-Every figure of these two tables is of the final RTL of this revision, from `make figures`. The
-rows of ctl, trk, cmdq, the default and the reduced build were measured again on it, and the other
-rows are of units whose RTL did not change. The replica block has no layout on this RTL (see the
-known issues).
+Every figure of these two tables is of the RTL of this revision, from `make figures`, after plain
+`make synth` and `make pnr` on a clean clone (31 min 51 s for `make pnr` on 8 cores, `PNR_JOBS`=2),
+`make synth-units` and `make equiv-synth-<block>` for every block. The same RTL gave the same
+figures as the previous runs of every block; the replica block is laid out for the first time.
 
 ## Known issues
 
