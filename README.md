@@ -255,6 +255,8 @@ or hang is known in the RTL since the faults of the review at the ports were men
   and -34.2 ps on ctl, and the slow-corner setup of ctl reads +237.2 ps. The router's timing of
   the same files gives the figures of the table, so the written file is not a sign-off input; a
   mode for each corner, which would write each corner's latency, was not tried.
+- Both corners extract with the platform's one set of RC rules and time the RAM macros with their
+  one library, as the PDK has no other; only the standard cells have a slow and a fast library.
 - The layout check does not count slew, capacitance or fan-out limits, which the requirements do
   not name. The reduced build has one max-slew violation, on a hold buffer (413 ps against the
   320 ps limit, in the flow's final report).
