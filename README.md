@@ -71,7 +71,7 @@ acquisition engine hands code phase and Doppler to a channel. The reference flow
 | --- | --- |
 | `rtl/` | RTL, one folder per unit, `.f` file lists (`rtl/lao.f`, `rtl/builds/*.f` for each shipped build), macro pin lists in `rtl/macros/`; the front end in `rtl/ifm/` with its builds in `rtl/ifm/builds/` |
 | `sw/lao_regs.h`, `sw/lao_ifm_regs.h` | register maps for software, also used by the testbenches |
-| `dv/` | bound checkers, unit testbenches, the C++ top-level harness, generator and reference models, macro simulation models, formal harnesses, coverage and mutant scripts; the front end's in `dv/ifm/` |
+| `dv/` | bound checkers, unit testbenches, the C++ top-level harness, generator and reference models, macro simulation models, formal harnesses, coverage and mutant scripts; the front end's in `dv/ifm/`, and the register table rows that both top-level harnesses read in `dv/common/` |
 | `doc/` | interface specification, arithmetic, loop, acquisition and memory notes, design review, test plan, verification; the front end's in `doc/ifm/` |
 | `syn/` | constraints and layout settings |
 | `tools/` | the commands of the simulator, synthesis, router and equivalence checker (see `tools/README.rst`) |
@@ -116,8 +116,9 @@ equivalence and gate-level runs are outside CI.
 | `make model-acq-curve` | detection and false detection of aided acquisition against the noncoherent step count, on the acquisition model |
 | `make synth`, `make synth-<unit>`, `make synth-reduced` | synthesis of the default build, of one unit, or of the one-engine build without acquisition, at the ASAP7 slow corner |
 | `make synth-units` | synthesis of every unit at full size |
-| `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners, and equivalence of the routed netlist with the RTL |
-| `make pnr`, `make equiv` | every block of `PNR_BLOCKS`, `PNR_JOBS` (2) side by side |
+| `make pnr-<block>`, `make equiv-pnr-<block>` | layout of a block at both corners with its check, and equivalence of the routed netlist with the RTL |
+| `make pnr` | the release check of layout: every block of `PNR_BLOCKS` (all blocks of both IPs) synthesized, laid out, checked and its routed netlist proved equal to the RTL, `PNR_JOBS` (2) blocks side by side, then the gate-level runs of the intake, reduced and front end netlists; any miss fails it |
+| `make equiv` | both netlists of every block of `PNR_BLOCKS` proved equal to the RTL |
 | `make figures` | the synthesis and layout tables below, from the reports of those runs; a missing report or figure fails |
 | `make gate-sim` | the synthesized intake and reduced-build netlists started from X in the simulator |
 
@@ -148,8 +149,8 @@ otherwise.
 | side-peak recovery | 3 of 3 corrected (shortened). At release length, on the RTL with the side-peak lock, 20 of 20 corrected within 100 dumps (reported at dump 32, 64 or 96) and settled within 0.029 chip, 32,695,239 cycles | `make test-accept-sidepeak`, `make test-accept-sidepeak ACCEPT_LENGTH=full` |
 | aided acquisition | shortened run: 1 of 1 detected and 0 of 1 false detections, bit-exact against the acquisition model; at release length (5 steps of 4 ms) 1 of 50 batches ended, detected with the signal and not without it, bit-exact (Known issues) | `make test-accept-acq`, `make accept-acq-full` |
 | acquisition sample rates | bit-exact searches with handoff at 20, 40, 41, 80, 82 and 120 Msps | `make test-top-review-rates-20` and the other `test-top-review-rates-*` |
-| synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
-| gate level | the synthesized intake and reduced-build (183,193 cells) netlists leave reset from X with every control output known and pass their register test; the reduced build was run again on this revision, the intake netlist, whose RTL is unchanged, was not | `make gate-sim` |
+| synthesis and layout | see the two tables below | `make synth-units`, `make synth`, `make synth-reduced`, `make pnr`, `make pnr-<block>`, `make equiv-synth-<block>`, `make equiv-pnr-<block>`, `make figures` |
+| gate level | the synthesized intake and reduced-build (183,193 cells) netlists leave reset from X with every control output known and pass their register test; both ran on this revision in `make pnr` | `make gate-sim`, `make pnr` |
 
 ### Synthesis and layout
 
@@ -170,26 +171,34 @@ second the synthesis tool's estimate of the layout.
 | default build | -81.2 ps | +0.0 ps | 925,486 | 219,252 | 151 |
 | reduced build | +85.5 ps | +37.0 ps | 183,193 | 49,300 | 87 |
 
-Layout runs at both corners (slow and fast). The NCO, replica, correlator, loop and control blocks
-are built with one engine, the acquisition engine at full size, `cmdq` is the command queue of
-control on its own, and `reduced` is the whole design at one engine without acquisition. Both
-netlists of each block are proved equal to the RTL.
+Layout runs at both corners (slow and fast), from one config (`syn/config.mk`) and the SDC of
+each IP. The default build is past 40,000 cells, so the tracking block is laid out unit by unit,
+and every unit is laid out: intake at full size, the NCO, replica, correlator, loop and control
+units with one engine (each is past 40,000 cells at eight engines; the loop unit does not shrink
+with the engines but keeps the one-engine build of the others), and the acquisition engine whole at
+full size. `cmdq` is the command queue of control on its own, and `reduced` is the whole design at
+one engine without acquisition. The front end is laid out whole in both builds (`ifm`, four
+stages and a look-ahead of 128, and `ifm_min`). Both netlists of each block are proved equal to
+the RTL.
 
 | block | setup / hold, slow | setup / hold, fast | router DRC | unrouted nets | instances | synthesized netlist | routed netlist |
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | intake | +534.6 ps / +29.8 ps | +1386.4 ps / +9.2 ps | 0 | 0 | 9,988 | proved | proved |
 | nco | +712.9 ps / +2.8 ps | +1184.0 ps / +9.1 ps | 0 | 0 | 73,064 | proved | proved |
+| rep | +848.0 ps / +23.7 ps | +1173.7 ps / +9.1 ps | 0 | 0 | 118,106 | proved | proved |
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
 | trk | +372.0 ps / +66.0 ps | +1054.3 ps / +18.1 ps | 0 | 0 | 248,100 | proved | proved |
 | acq | +502.7 ps / +45.8 ps | +894.9 ps / +4.7 ps | 0 | 0 | 682,114 | proved | proved |
 | ctl | +279.6 ps / +29.5 ps | +863.8 ps / +7.0 ps | 0 | 0 | 174,236 | proved | proved |
 | cmdq | +967.6 ps / +21.9 ps | +1219.6 ps / +9.7 ps | 0 | 0 | 20,193 | proved | proved |
 | reduced | +429.9 ps / +65.2 ps | +921.4 ps / +10.6 ps | 0 | 0 | 652,016 | proved | proved |
+| ifm | +435.8 ps / +44.2 ps | +1280.2 ps / +7.5 ps | 0 | 0 | 264,208 | proved | proved |
+| ifm_min | +395.3 ps / +18.5 ps | +1246.5 ps / +7.3 ps | 0 | 0 | 79,701 | proved | proved |
 
-Every figure of these two tables is of the final RTL of this revision, from `make figures`. The
-rows of ctl, trk, cmdq, the default and the reduced build were measured again on it, and the other
-rows are of units whose RTL did not change. The replica block has no layout on this RTL (see the
-known issues).
+Every figure of these two tables is of the RTL of this revision, from `make figures`, after plain
+`make synth` and `make pnr` on a clean clone (31 min 51 s for `make pnr` on 8 cores, `PNR_JOBS`=2),
+`make synth-units` and `make equiv-synth-<block>` for every block. The same RTL gave the same
+figures as the previous runs of every block; the replica block is laid out for the first time.
 
 ## Known issues
 
@@ -233,10 +242,24 @@ or hang is known in the RTL since the faults of the review at the ports were men
   The acquisition engine (+31.9 ps), the correlator (+51.2 ps) and the reduced build (+85.5 ps)
   meet the clock by less than 100 ps. The runs are listed in `tools/README.rst`.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
-  intake, nco, corr, trk, acq, ctl, cmdq and the reduced build (table above), with the hold repair
-  of the acquisition, loop and reduced blocks aimed 25 ps past zero and the loop unit placed at
-  30 % (`syn/config.mk` gives the reasons). The replica block has no layout on this RTL, so it has
-  no layout figure in this release.
+  every block (table above), with the hold repair of the acquisition, loop and reduced blocks
+  aimed 25 ps past zero and the loop unit placed at 30 % (`syn/config.mk` gives the reasons). The
+  thinnest hold margins are +2.8 ps at the slow corner on nco and +4.7 ps at the fast corner on
+  acq.
+- The layout check times the ports against a virtual clock whose latency follows the arrival of
+  the clock tree, in the router's own timing, through the final report (`tools/README.rst`). The
+  constraints file that the flow writes beside each layout (`6_final.sdc`) holds that latency as
+  one early and one late value for both corners. A review re-timed every layout with the open
+  timer from that file, the routed netlist and its parasitics: there the fast-corner hold of output
+  ports reads negative on 10 of 11 blocks, down to -51.8 ps on acq, -40.4 ps on the reduced build
+  and -34.2 ps on ctl, and the slow-corner setup of ctl reads +237.2 ps. The router's timing of
+  the same files gives the figures of the table, so the written file is not a sign-off input; a
+  mode for each corner, which would write each corner's latency, was not tried.
+- Both corners extract with the platform's one set of RC rules and time the RAM macros with their
+  one library, as the PDK has no other; only the standard cells have a slow and a fast library.
+- The layout check does not count slew, capacitance or fan-out limits, which the requirements do
+  not name. The reduced build has one max-slew violation, on a hold buffer (413 ps against the
+  320 ps limit, in the flow's final report).
 - The control block routes since the 128 x 64 register file was dropped (`doc/memories.rst`). Its
   pins end 24 nm from its own supply rails, and a command queue block of six of them left 572
   router violations with the 2 um placement halo and 1,286 with a 10 um halo, so the floorplan
@@ -248,22 +271,22 @@ or hang is known in the RTL since the faults of the review at the ports were men
   synthesis lint of every build, 111 of 112 tests (`top-review-handoff-late` listed), every
   coverage target and both mutant tables. Later commits changed the README, `tools/README.rst` and
   the polling loops of the control unit testbench, after which the twelve control unit tests and
-  the ten control mutant rows were run again and pass. The late half of
-  `top-review-handoff-late` was replaced after that run, and the test was run again alone and
-  passes. `.ci/run` was not run again.
-- No port-level test reaches the handoff-late failure (reason 8), and the specification forces it
-  by no route through the ports. A late handoff needs control to take the result more than 192
-  samples after the handoff sample, 576 cycles at 120 Msps. A held output stream delays only the
-  channels whose status records wait, and a time load fails the acquire with reason 7 first. The
-  design review case (23 channels starting on one sample with retunes queued, and a detection on
-  the same boundary) is built at the ports in `test-top-review-handoff-late`, with the stream
-  running and held. Under the evaluation bound its result waits at most 17 + 14 x 23 + 11 = 350
-  cycles, and the trials measured at most 18 cycles between the offer and the take. The review's
-  578 cycles equal 17 + 14 x 22 + 11 x 23, as if each of the 23 starts were served like a result,
-  while the bound adds 11 cycles only for acquisition results and pull-in failures. With 23 pull-in failures served while a result waits
-  the bound would allow up to 603 cycles, so it does not rule out a late handoff there, but it
-  does not force one either, and no test builds that case. The late rule is checked at the unit
-  level (`make test-ctl-handoff-late`).
+  the ten control mutant rows were run again and pass.
+- `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
+  through the ports is known to hold an acquisition result until its handoff is late: a held
+  output stream delays only its own channel's status record, and a backlog of one command on each
+  other channel delays a result by at most 339 cycles, short of the 576 cycles (192 samples) that a
+  late handoff needs at 120 Msps. The design review case of 578 cycles (23 channels starting on one
+  sample with retunes queued) has not been built as a port-level test. The late rule is checked at
+  the unit level (`make test-ctl-handoff-late`).
+- `test-top-review-acq-cancel-handoff` fails on three of its 172 release cycles (listed in
+  `dv/known_issues.txt`). A release accepted 16 to 14 cycles before the acquisition record of a
+  search without a detection leaves lets the record out and counts it in `ACQ_COUNT`, yet the
+  acquire completes superseded instead of failed with reason 4. The record itself matches the
+  model, the channel ends IDLE and the searches after it are bit-exact. A detecting search meets
+  the same cycles with a superseded completion, which is correct in either order, so the fault is
+  only seen without a detection. The test was run on its own (2 minutes 8 seconds on one core), not
+  in a run of `.ci/run`.
 - Below 40 dB-Hz a joint pilot channel takes lock only at the end of a side-peak confirmation run
   of 32 windows, so at 35 dB-Hz it reports lock at dump 1,024 instead of 32. `PULL_IN` must be at
   least 1,024 for a channel that may start below 40 dB-Hz, and a release-length joint tracking run
@@ -314,8 +337,9 @@ or hang is known in the RTL since the faults of the review at the ports were men
   `OVERRUN_COUNT` are cleared by any write. `LOOP3` [23:20] is not listed. In the front end's
   smallest build `BLANK_WIN` resets its pre-blanking window to 112, outside 0 to `LOOKAHEAD` - 1.
 - An abort during the handoff multiplies of a search is handled by the same clear of the
-  multiplier and checked by the acquisition checker in every test, but no test places a cancel
-  there.
+  multiplier and checked by the acquisition checker in every test. `test-top-review-acq-cancel-handoff`
+  places a release at every cycle from before the search decides until its record has left, but
+  the ports do not show which of those cycles the cancel meets inside the engine.
 - The channel table of `test-top-reset` masks each read with the implemented bits, so it cannot
   see a reserved bit that reads back. `test-top-regs-reserved` covers that case.
 - A time load before an acquire's request reaches the engine is taken to reach the sample stream
