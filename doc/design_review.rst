@@ -180,11 +180,13 @@ documents only. Each row still open in this release is also a known issue in the
        which it takes the result, counted modulo 2^64. Otherwise the acquire fails as handoff late
        (reason 8) with the channel IDLE and nothing armed (interface specification, Commands).
      - ``test-ctl-handoff-late`` (both sides of each limit, across the time wrap, a result held
-       by the evaluator), ``test-top-review-handoff-late`` (the case at the ports, with the stream
-       running and held). Under the evaluation bound the result of this case waits at most
+       by the evaluator), ``test-top-review-handoff-retunes`` (the case at the ports, with the
+       stream running and held). Under the evaluation bound the result of this case waits at most
        17 + 14 x 23 + 11 = 350 cycles, because the 23 channels hold no acquisition result or
-       pull-in failure, so it is handed off on time. The 578 cycles above equal 17 + 14 x 22 + 11 x 23,
-       as if each of the 23 starts were served like a result.
+       pull-in failure, so it is handed off on time. The 578 cycles above equal
+       17 + 14 x 22 + 11 x 23, as if each of the 23 starts were served like a result. No
+       port-level test reaches reason 8, and the late half of ``test-top-review-handoff-late``,
+       which expects it, fails (known issues).
    * - The handshake outputs are gated by the raw ``rst_n`` so that no transfer completes at E0, which
        leaves a path from the ``rst_n`` port to eleven output ports. That path must fit the input and
        output budgets at both corners, and the acquisition engine's layout misses hold on it.

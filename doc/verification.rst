@@ -524,21 +524,28 @@ the interface specification.
    * - test
      - what it checks
    * - ``top-review-handoff-late``
-     - An on-time handoff completes done and the started channel's dumps match the model. Then the
-       design review case is built at the ports: the 23 other channels start on one sample and get
-       retunes written as fast as the bus takes them, ending just before the search result is
-       offered or beginning 330 cycles ahead of it, and once more with the stream held and the FIFO
-       filled by measurement records, so that every ended track command waits for space for its
-       status record. The offer and the take are bracketed by reading ``ACQ_STATUS`` and
-       ``ACQ_COUNT`` in turn. The take must come within 17 + 14 x 23 + 11 = 350 cycles of the offer
-       and at least the start lead ahead of the handoff sample, and the acquire must complete done
-       on that sample. Every retune must commit where the model does, every dump, measurement and
-       acquisition record sent must match the models, and every record missing from the held
-       stream must be counted as dropped. In each trial the result was taken at most 18 cycles
-       after its offer, 232 or more samples ahead of the handoff sample, and in the held trial 22
-       of the 23 channels still had their retune queued after the take. The former late half
-       expected reason 8 from a held stream and filled queues of idle channels, which the
-       specification rules out (see the known issues in the README).
+     - An on-time handoff completes done and the started channel's dumps match the model. The late
+       half holds the output stream and fills idle channels' queues, then expects the acquire to
+       fail with reason 8. It fails, because a held stream does not delay the evaluator and a
+       backlog of one command on each of the 23 other channels, with no acquisition result or
+       pull-in failure among them, delays a result by at most 17 + 14 x 23 + 11 = 350 cycles, short
+       of the 576 that a late handoff needs at 120 Msps (see the known issues). Only the on-time
+       half is a result.
+   * - ``top-review-handoff-retunes``
+     - The design review case of a handoff behind 23 retunes. An on-time handoff on channel 14 gives
+       the time from the acquire to the offer of its result. Then the 23 other channels start on
+       one sample and get retunes written as fast as the bus takes them, ending just before the
+       search result is offered or beginning 330 cycles ahead of it, and once more with the stream
+       held and the FIFO filled by measurement records, so that every ended track command waits for
+       space for its status record. The offer and the take are bracketed by reading
+       ``ACQ_STATUS`` and ``ACQ_COUNT`` in turn. The take must come within
+       17 + 14 x 23 + 11 = 350 cycles of the offer and at least the start lead ahead of the handoff
+       sample, and the acquire must complete done on that sample. Every retune must commit where the
+       model does, every dump, measurement and acquisition record sent must match the models, and
+       every record missing from the held stream must be counted as dropped. In each trial the
+       result was taken at most 18 cycles after its offer, 232 or more samples ahead of
+       the handoff sample, and in the held trial 22 of the 23 channels still had their retune
+       queued after the take.
    * - ``top-review-tload-acq``
      - A time load well inside a search that detects and one inside a search on noise both fail
        the acquire with reason 7, with the acquisition record sent, the channel IDLE and no dump
@@ -1010,9 +1017,9 @@ The figures of this release come from runs on its final RTL, on an 8-core machin
 lint test elab coverage mutants`` ran with ``JOBS=8`` while a full-design synthesis ran beside it.
 The mutant table was run on its own with ``dv/mutants/run.py --all`` in a clean checkout of the same
 commit, because the combined run only reaches it last. ``make formal`` passed all 11 proofs, lint and synthesis lint passed, 65 of the 66 tests passed with
-``top-review-handoff-late`` failing as listed, and the table settled all 32 rows. The late half of
-that test was later replaced by the design review case, after which the test passed when run alone
-(``make test-top-review-handoff-late``). The coverage
+``top-review-handoff-late`` failing as listed, and the table settled all 32 rows.
+``top-review-handoff-retunes`` was added later and passed when run alone
+(``make test-top-review-handoff-retunes``). The coverage
 builds were still running at about 40 minutes of wall clock, so the coverage figures above were
 not remeasured. ``.ci/run`` itself was not
 run end to end.

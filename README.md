@@ -132,7 +132,7 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 76 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last run of `.ci/run` on this revision 75 passed and `top-review-handoff-late` failed in its late half as a known issue. That half was then replaced by the design review case of a handoff behind 23 retunes, and the test passes alone | `make test`, `make test-top-review-handoff-late` |
+| tests | 78 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. The last run of `.ci/run` on this revision had 76 of them, and 75 passed while `top-review-handoff-late` failed in its late half as a known issue. `top-review-acq-cancel-handoff` and `top-review-handoff-retunes` were added after that run and were run alone (Known issues) | `make test` |
 | formal | 11 proofs, all passing on this revision: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | default build lines 92.9 % (873 of 940), branches 97.2 % (1228 of 1264); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.7 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies), run on this revision after four rows were pointed at the lines they mutate, which the changes had moved: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
@@ -271,14 +271,27 @@ or hang is known in the RTL since the faults of the review at the ports were men
   synthesis lint of every build, 111 of 112 tests (`top-review-handoff-late` listed), every
   coverage target and both mutant tables. Later commits changed the README, `tools/README.rst` and
   the polling loops of the control unit testbench, after which the twelve control unit tests and
-  the ten control mutant rows were run again and pass.
-- `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). No route
-  through the ports is known to hold an acquisition result until its handoff is late: a held
-  output stream delays only its own channel's status record, and a backlog of one command on each
-  other channel delays a result by at most 339 cycles, short of the 576 cycles (192 samples) that a
-  late handoff needs at 120 Msps. The design review case of 578 cycles (23 channels starting on one
-  sample with retunes queued) has not been built as a port-level test. The late rule is checked at
-  the unit level (`make test-ctl-handoff-late`).
+  the ten control mutant rows were run again and pass. `.ci/run` was not run again after
+  `top-review-acq-cancel-handoff` and `top-review-handoff-retunes` were added.
+- `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). That
+  half holds the output stream and fills the command queues of idle channels, then expects the
+  acquire to fail as handoff late (reason 8), but the result is taken on time and the acquire
+  completes done. No port-level test reaches reason 8, and the specification forces it by no route
+  through the ports. A late handoff needs control to take the result more than 192 samples after
+  the handoff sample, 576 cycles at 120 Msps. A status record that waits for space holds only its
+  own channel, so a held output stream does not delay the result, and a time load fails the
+  acquire with reason 7 first. The late rule is checked at the unit level
+  (`make test-ctl-handoff-late`), and the on-time half passes.
+- The design review case (23 channels starting on one sample with retunes queued, and a detection
+  on the same boundary) is built at the ports by `test-top-review-handoff-retunes`, with the
+  stream running and held, and it passes with every handoff on time. Under the evaluation bound
+  its result waits at most 17 + 14 x 23 + 11 = 350 cycles, and the trials measured at most
+  18 cycles between the offer and the take. The review's 578 cycles equal
+  17 + 14 x 22 + 11 x 23, as if each of the 23 starts were served like a result, while the bound
+  adds 11 cycles only for acquisition results and pull-in failures. With 23 pull-in failures
+  served while a result waits the bound would allow up to 603 cycles, so it does not rule out a
+  late handoff there, but it does not force one either, and no test builds that case. The test
+  was run on its own (2 minutes 26 seconds on one core), not in a run of `.ci/run`.
 - `test-top-review-acq-cancel-handoff` fails on three of its 172 release cycles (listed in
   `dv/known_issues.txt`). A release accepted 16 to 14 cycles before the acquisition record of a
   search without a detection leaves lets the record out and counts it in `ACQ_COUNT`, yet the
