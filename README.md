@@ -240,9 +240,9 @@ or hang is known in the RTL since the faults of the review at the ports were men
   acquisition RTL the default build met the clock by 34.5 ps on an earlier commit of this
   revision, and the change in control between the two runs moved only the multiplier's figure.
   The acquisition engine (+31.9 ps), the correlator (+51.2 ps) and the reduced build (+85.5 ps)
-  meet the clock by less than 100 ps. A second mend, copies of the multiplier's operand registers kept apart in synthesis, cleared
-  the multiplier, but the default build then missed by 79.8 ps in the replica unit and the engine
-  alone fell to +10.9 ps, so it was not kept. The runs are listed in `tools/README.rst`.
+  meet the clock by less than 100 ps. A second mend, copies of the multiplier's operand
+  registers kept apart in synthesis, cleared the multiplier, but the default build then missed by
+  79.8 ps in the replica unit and the engine alone fell to +10.9 ps, so it was not kept. The runs are listed in `tools/README.rst`.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
   every block (table above), with the hold repair of the acquisition, loop and reduced blocks
   aimed 25 ps past zero and the loop unit placed at 30 % (`syn/config.mk` gives the reasons). The
