@@ -196,7 +196,7 @@ the RTL.
 | ifm_min | +395.3 ps / +18.5 ps | +1246.5 ps / +7.3 ps | 0 | 0 | 79,701 | proved | proved |
 
 Every figure of these two tables is of the RTL of this revision, from `make figures`, after plain
-`make synth` and `make pnr` on a clean clone (31 min 51 s for `make pnr` on 8 cores, `PNR_JOBS`=2),
+`make synth` and `make pnr` on a clean clone (31 min 51 s for `make pnr` on 8 cores, `PNR_JOBS`=2, about 23 GB written under `build/`),
 `make synth-units` and `make equiv-synth-<block>` for every block. The same RTL gave the same
 figures as the previous runs of every block; the replica block is laid out for the first time.
 
