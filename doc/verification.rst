@@ -985,7 +985,7 @@ survivors.
      - killed
    * - ``ctl-009``
      - control
-     - ``ctl/lao_ctl_eval.sv:685``
+     - ``ctl/lao_ctl_eval.sv:693``
      - ``test-ctl-tload-acq-mut``
      - killed
    * - ``ctl-010``

@@ -464,6 +464,7 @@ module lao_ctl_eval
   logic    [3:0] action_code_d;
   logic    [3:0] action_reason_d;
   action_e       res_action_d;  // action of a result taken in this cycle
+  logic          res_answers;  // that result answers the search in flight on its channel
   logic          stale_seen_d;  // a loaded sample was issued since the check of a start
   logic          start_fail;
   logic    [3:0] start_fail_reason;
@@ -657,14 +658,21 @@ module lao_ctl_eval
   end
 
   // ACQUISITION RECORDS AND STATUS
+  // A result that the engine wrote just before the cancel of its search arrived is still taken
+  // after the acquire has been ended. It is discarded by its tag with no record, count or
+  // interrupt, so that the record follows the same decision as the completion.
+  logic res_kept;
+
+  assign res_kept = take_res && res_answers;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acq_rec_valid <= 1'b0;
       acq_count     <= '0;
       acq_event     <= 1'b0;
     end else begin
-      acq_event <= take_res;
-      if (take_res) begin
+      acq_event <= res_kept;
+      if (res_kept) begin
         acq_rec_valid <= 1'b1;
         acq_count     <= acq_count + 1'b1;
       end else if (acq_rec_take) begin
@@ -699,10 +707,11 @@ module lao_ctl_eval
     assign acq_tload_all = MAX_CHANNELS'(acq_tload_next);
     assign acq_live_all  = MAX_CHANNELS'(acq_live);
     assign res_tload     = acq_tload_all[acq_res.chan];
+    assign res_answers   = acq_live_all[acq_res.chan] && ctx[acq_res.chan].fl_tag == acq_res.tag;
 
     always_comb begin
       res_action_d = A_NONE;
-      if (acq_live_all[acq_res.chan] && ctx[acq_res.chan].fl_tag == acq_res.tag) begin
+      if (res_answers) begin
         if (acq_res.range_err) res_action_d = A_RES_REJECT;
         else if (res_tload) res_action_d = A_RES_TLOAD;
         else if (!acq_res.detected) res_action_d = A_RES_FAIL;
@@ -721,6 +730,7 @@ module lao_ctl_eval
     end
   end else begin : g_no_acq_rec
     assign res_action_d = A_NONE;
+    assign res_answers  = 1'b0;
     assign res_q        = '0;
     assign res_lead_q   = '0;
     assign res_tload_q  = 1'b0;
