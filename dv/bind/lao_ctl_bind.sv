@@ -64,6 +64,8 @@ bind lao_ctl lao_ctl_chk #(
     .acq_res_valid   (acq_res_valid),
     .acq_res_ready   (acq_res_ready),
     .acq_res         (acq_res),
+    .acq_rec_valid   (acq_rec_valid),
+    .acq_count       (acq_count),
     .time_load       (intake_csr.time_load)
 );
 

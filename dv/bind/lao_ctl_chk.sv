@@ -85,6 +85,8 @@ module lao_ctl_chk
     input logic              acq_res_valid,
     input logic              acq_res_ready,
     input acq_res_t          acq_res,
+    input logic              acq_rec_valid,
+    input logic [      31:0] acq_count,
     input logic              time_load
 );
 
@@ -374,6 +376,8 @@ module lao_ctl_chk
   else $error("status record written without room");
 
   // TIME LOAD DURING A SEARCH
+  logic [NUM_CH-1:0] res_answers;  // the result taken now answers the channel's search
+
   // A search runs from the cycle after its request is taken to the take of its result. A time load
   // pulse in that span, or in the cycle of the take, forbids the handoff start and makes the
   // completion a failure with reason 7. A range error completes as rejected and is left out.
@@ -409,6 +413,8 @@ module lao_ctl_chk
       end
     end
 
+    assign res_answers[c] = res_here;
+
     a_no_handoff_after_time_load:
     assert property (@(posedge clk) disable iff (!rst_n)
                      req_valid && req.chan == CHAN_W'(c) && req.kind == NREQ_START |-> !no_handoff)
@@ -420,6 +426,16 @@ module lao_ctl_chk
                      cpl[c].reason == RSN_TIME_LOAD)
     else $error("channel %0d: acquire met by a time load did not fail with reason 7", c);
   end
+
+  // RESULT RECORDS
+  // A taken result is sent and counted exactly when it answers the search of its channel. One
+  // that the cancel of its search arrived too late to stop is discarded.
+  a_record_of_answered_result:
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   acq_res_valid && acq_res_ready |=>
+                   acq_rec_valid == $past(|res_answers) &&
+                   acq_count == $past(acq_count) + 32'($past(|res_answers)))
+  else $error("acquisition record or count of a result does not follow its search");
 
   // The code write gate has no term for the visit cycle and relies on the queued command instead.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_visit_queued

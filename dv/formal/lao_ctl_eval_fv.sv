@@ -188,6 +188,7 @@ module lao_ctl_eval_fv
   logic                        waits_release;  // the evaluator holds a release of cur
   logic                        waits_acq;      // the evaluator holds an acquire of cur
   logic                        evaluating;     // cur's command is being checked
+  logic      [NUM_CH-1:0]      answers;        // the result taken now answers the channel's search
 
   assign cpl_hit  = u_eval.cpl_hit;
   assign ev_state = u_eval.ev_state;
@@ -338,7 +339,43 @@ module lao_ctl_eval_fv
 
     c_time_load_failure :
     cover property (@(posedge clk) rst_n && load_failed);
+
+    assign answers[c] = res_here;
+
+    // the context leaves the search one cycle after the take, in EV_RES
+    a_search_is_tracked :
+    assert property (@(posedge clk)
+        !rst_n || !u_eval.acq_live[c] || (searching && u_eval.ctx[c].fl_tag == search_tag) ||
+        (here && ev_state == EV_RES));
+
+    // a result written before the cancel of its search arrived, taken after the cancel
+    c_result_of_ended_search :
+    cover property (@(posedge clk)
+        rst_n && acq_res_valid && acq_res_ready && acq_res.chan == CHAN_W'(c) &&
+        u_eval.ctx[c].fl_valid && u_eval.ctx[c].fl_phase == PH_ACQ_CANCEL &&
+        u_eval.ctx[c].fl_tag == acq_res.tag);
   end
+
+  // RESULT RECORDS
+  // A taken result is sent, counted and signalled exactly when it answers the search of its
+  // channel, which is also what decides the acquire's completion.
+  logic        taken_q;
+  logic        answered_q;
+  logic [31:0] count_q;
+
+  always_ff @(posedge clk) begin
+    taken_q    <= rst_n && acq_res_valid && acq_res_ready;
+    answered_q <= |answers;
+    count_q    <= acq_count;
+  end
+
+  a_no_result_behind_record :
+  assert property (@(posedge clk) !rst_n || !acq_res_ready || !acq_rec_valid);
+
+  a_record_of_answer_only :
+  assert property (@(posedge clk)
+      !rst_n || !taken_q || (acq_rec_valid == answered_q && acq_event == answered_q &&
+      acq_count == count_q + 32'(answered_q)));
 
   // requests and the result port as the evaluator drives them
   a_acq_request_of_cur :

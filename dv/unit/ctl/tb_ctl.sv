@@ -1461,6 +1461,32 @@ module tb;
     wait_cycles(200);
     expect_state(c, ST_IDLE);
 
+    // superseded by a release whose result the engine wrote in the cycle of the release's visit,
+    // before the cancel reached it, so the result is taken after the cancel and discarded
+    n_acq = record_count(REC_ACQ);
+    acq_hold = 1;
+    acq_requests = 0;
+    command(c, OP_ACQUIRE, tag);
+    for (int n = 0; n < 200 && acq_requests == 0; n++) @(posedge clk);
+    acq_ch[c].res_in = 0;
+    take_chan = -1;
+    fork
+      command(c, OP_RELEASE, t2);
+      begin
+        for (int n = 0; n < 200 && dut.u_eval.ev_state != lao_ctl_pkg::EV_END; n++) begin
+          @(posedge clk);
+          #1;
+        end
+        acq_hold = 0;
+      end
+    join
+    expect_cpl(c, tag, OP_ACQUIRE, CPL_SUPERSEDED, RSN_NONE);
+    expect_cpl(c, t2, OP_RELEASE, CPL_DONE, RSN_NONE);
+    `CHECK(take_chan == c, "result of the released search never taken")
+    wait_cycles(50);
+    `CHECK(record_count(REC_ACQ) == n_acq, "acquisition record of a discarded result")
+    expect_state(c, ST_IDLE);
+
     // handoff armed, then released before the start commits
     hold_commits = 1;
     command(c, OP_ACQUIRE, tag);
