@@ -374,7 +374,8 @@ Result
      - P, P2, delta_p, b_p
      - 0
 
-Control sends every result as an acquisition record of six words, channel in the header.
+Control sends every result that answers an acquire in flight as an acquisition record of six
+words, channel in the header.
 
 .. list-table::
    :header-rows: 1

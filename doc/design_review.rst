@@ -320,7 +320,8 @@ Review of the control evaluator's timing
 
 The command queue now reads its head from a registered address, asked for one cycle ahead, and the
 evaluator registers the action of each state on entry into it. These cases were worked through the
-new pipeline before the figures were taken.
+new pipeline before the figures were taken. The last row was found later by a release swept across
+the end of a search at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -357,3 +358,17 @@ new pipeline before the figures were taken.
      - ``test-ctl-tload-start``, ``test-ctl-tload-acq`` (the pulse from 3 cycles before to 6 after
        the take), ``test-ctl-handoff-late``, ``test-top-review-tload-acq``,
        ``test-top-review-tload-start``
+   * - A release is evaluated while its channel's search writes its result, so the cancel reaches
+       the engine too late to stop it and the result stays on the port until the evaluator is idle
+       again. The take decides the completion from the channel's context, where the search is
+       already cancelled, so the acquire completes superseded on the ack. The record, ``ACQ_COUNT``
+       and the interrupt bit followed every take, so a search without a detection sent its record
+       and still completed superseded, on three cycles of the release sweep at the ports.
+     - medium
+     - Control records, counts and signals a taken result only when it answers the search in
+       flight on its channel, the term that already selects the result's action, and discards
+       any other result by its tag. The compare already fed the action register, so no stage is
+       added and the evaluation bound is unchanged.
+     - ``test-top-review-acq-cancel-handoff``, ``test-ctl`` (a result written in the cycle of the
+       release's visit), the control checker's ``a_record_of_answered_result``, ``ctl_eval`` proof
+       (``a_record_of_answer_only``, cover ``c_result_of_ended_search``)

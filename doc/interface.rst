@@ -540,7 +540,9 @@ committed), it completes as done; otherwise it completes as superseded. A runnin
 running with the settings in force. A withdrawn start that had not reached S leaves the channel
 IDLE. An acquisition in progress is stopped, the engine releases the channel's code memory and
 acknowledges, and only then does the channel leave ACQUIRING (as IDLE) and the old command
-complete. After that the new command is evaluated against the resulting state.
+complete. After that the new command is evaluated against the resulting state. A result that the
+engine wrote before the cancel reached it is taken and discarded: it sends no acquisition record,
+is not counted in ``ACQ_COUNT`` and sets no interrupt bit.
 
 Legality and effect
 ~~~~~~~~~~~~~~~~~~~

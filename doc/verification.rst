@@ -81,9 +81,10 @@ A failed, undecided or timed-out task fails the target. Each task keeps its log 
      - No completion without a command, at most one command open per channel, an open command is
        always held by its channel or by the evaluator, and no pop from an empty queue. Together
        these give exactly one completion per accepted command. A search met by a time load is
-       failed with reason 7 and never handed off. A head is asked for only in a queue that holds a
-       command. The cover task reaches rejected, superseded and release completions, and a visit
-       that reads its head in the extra cycle.
+       failed with reason 7 and never handed off. A taken result is recorded, counted and signalled
+       exactly when it answers its channel's search. A head is asked for only in a queue that holds
+       a command. The cover task reaches rejected, superseded and release completions, a visit
+       that reads its head in the extra cycle, and a result taken after the cancel of its search.
      - Queues, head reads and the range-check verdict are free; a verdict comes once per check and
        holds until the next, as in the range checks.
    * - ``trk_queue``
@@ -576,8 +577,7 @@ the interface specification.
        before the result is written must send no record, one after the record must find it sent,
        and the acquire must complete superseded, or failed with reason 4 once a result without a
        detection was taken. The channel must end IDLE with nothing running, and a new search on the
-       channel and one on channel 1 must match the acquisition model. It fails on three cycles of the
-       undetected search (see the known issues).
+       channel and one on channel 1 must match the acquisition model.
    * - ``top-review-wipe-meas``
      - One-engine build, track-E5a with ``SYNC_EN`` and no secondary phase. ``STATE`` [16] and the
        measurement record's w6 [20] must read 0 from the sync report until the first dump that

@@ -133,7 +133,7 @@ otherwise.
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
 | tests | 76 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last run of `.ci/run` on this revision 75 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
-| formal | 11 proofs, all passing on this revision: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command and the time-load rule of searches, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
+| formal | 11 proofs, all passing on this revision: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, the time-load rule of searches and the record of each taken result, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | default build lines 92.9 % (873 of 940), branches 97.2 % (1228 of 1264); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.7 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies), run on this revision after four rows were pointed at the lines they mutate, which the changes had moved: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
 | 120 Msps on 24 channels | one sample every three cycles with no overrun, every dump and every acquisition record bit-exact, measurement C/N0, state and mode checked (shortened length) | `make test-top-dumps`, `make test-accept-load` |
@@ -274,14 +274,6 @@ or hang is known in the RTL since the faults of the review at the ports were men
   late handoff needs at 120 Msps. The design review case of 578 cycles (23 channels starting on one
   sample with retunes queued) has not been built as a port-level test. The late rule is checked at
   the unit level (`make test-ctl-handoff-late`).
-- `test-top-review-acq-cancel-handoff` fails on three of its 172 release cycles (listed in
-  `dv/known_issues.txt`). A release accepted 16 to 14 cycles before the acquisition record of a
-  search without a detection leaves lets the record out and counts it in `ACQ_COUNT`, yet the
-  acquire completes superseded instead of failed with reason 4. The record itself matches the
-  model, the channel ends IDLE and the searches after it are bit-exact. A detecting search meets
-  the same cycles with a superseded completion, which is correct in either order, so the fault is
-  only seen without a detection. The test was run on its own (2 minutes 8 seconds on one core), not
-  in a run of `.ci/run`.
 - Below 40 dB-Hz a joint pilot channel takes lock only at the end of a side-peak confirmation run
   of 32 windows, so at 35 dB-Hz it reports lock at dump 1,024 instead of 32. `PULL_IN` must be at
   least 1,024 for a channel that may start below 40 dB-Hz, and a release-length joint tracking run
