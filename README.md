@@ -167,8 +167,8 @@ second the synthesis tool's estimate of the layout.
 | corr | +51.2 ps | +24.0 ps | 230,614 | 60,455 | 0 |
 | trk | +243.8 ps | +237.0 ps | 57,472 | 16,359 | 60 |
 | acq | +31.9 ps | +47.0 ps | 113,686 | 24,579 | 34 |
-| ctl | +120.2 ps | +25.0 ps | 160,268 | 33,272 | 34 |
-| default build | -81.2 ps | +0.0 ps | 925,486 | 219,252 | 151 |
+| ctl | +56.4 ps | +8.0 ps | 160,022 | 33,272 | 34 |
+| default build | -89.7 ps | +10.0 ps | 923,303 | 219,252 | 151 |
 | reduced build | +85.5 ps | +37.0 ps | 183,193 | 49,300 | 87 |
 
 Layout runs at both corners (slow and fast), from one config (`syn/config.mk`) and the SDC of
@@ -189,16 +189,20 @@ the RTL.
 | corr | +498.2 ps / +32.6 ps | +999.6 ps / +7.7 ps | 0 | 0 | 98,369 | proved | proved |
 | trk | +372.0 ps / +66.0 ps | +1054.3 ps / +18.1 ps | 0 | 0 | 248,100 | proved | proved |
 | acq | +502.7 ps / +45.8 ps | +894.9 ps / +4.7 ps | 0 | 0 | 682,114 | proved | proved |
-| ctl | +279.6 ps / +29.5 ps | +863.8 ps / +7.0 ps | 0 | 0 | 174,236 | proved | proved |
+| ctl | +138.7 ps / +22.8 ps | +799.3 ps / +6.1 ps | 0 | 0 | 175,631 | proved | proved |
 | cmdq | +967.6 ps / +21.9 ps | +1219.6 ps / +9.7 ps | 0 | 0 | 20,193 | proved | proved |
 | reduced | +429.9 ps / +65.2 ps | +921.4 ps / +10.6 ps | 0 | 0 | 652,016 | proved | proved |
 | ifm | +435.8 ps / +44.2 ps | +1280.2 ps / +7.5 ps | 0 | 0 | 264,208 | proved | proved |
 | ifm_min | +395.3 ps / +18.5 ps | +1246.5 ps / +7.3 ps | 0 | 0 | 79,701 | proved | proved |
 
 Every figure of these two tables is of the RTL of this revision, from `make figures`, after plain
-`make synth` and `make pnr` on a clean clone (31 min 51 s for `make pnr` on 8 cores, `PNR_JOBS`=2, about 23 GB written under `build/`),
-`make synth-units` and `make equiv-synth-<block>` for every block. The same RTL gave the same
-figures as the previous runs of every block; the replica block is laid out for the first time.
+`make synth` (8 min) and `make pnr` (22 min 27 s on 8 cores with `PNR_JOBS`=2, about 23 GB written
+under `build/`) on a clean clone, then `make synth-units` and `make equiv-synth-<block>` for every
+block. The replica block is laid out for the first time. Only control's RTL changed in this
+revision (a taken result that no longer answers its search is discarded), and its figures moved
+down: synthesis at full size from +120.2 ps to +56.4 ps (one engine, `make synth-ctl`, from
++104.3 ps to +76.6 ps), and its layout's setup at the slow corner from +279.6 ps to +138.7 ps and
+hold at the fast corner from +7.0 ps to +6.1 ps. Every other block gave the same figures as before.
 
 ## Known issues
 
@@ -228,21 +232,23 @@ or hang is known in the RTL since the faults of the review at the ports were men
 - The model run of 1,000 trials of each kind at 5 steps (`make model-acq-curve ACQ_CURVE_STEPS=5
   MODEL_JOBS=3`) had not finished either. After about 900 of its 1,000 pairs it counted 876
   detections (97.3 %) and 1 false detection (0.1 %).
-- Synthesis of the default build misses the clock by 81.2 ps with ideal clocks (`make synth`), in
-  the first stage of the acquisition engine's search multiplier (`lao_acq_mul`, from the operand
-  magnitudes through the partial products), where single nets drive 15 to 26 gates before
-  buffering; the layout estimate gives +0 ps. The engine alone meets by 31.9 ps
-  (`make synth-full-acq`, whose RTL did not change). Control meets at full size by 120.2 ps
-  (`make synth-units`) and at one engine by 104.3 ps (`make synth-ctl`), and no control path is
-  among the default build's failing endpoints. Synthesis is repeatable: the same RTL, tools and
-  script give the same figure. A change anywhere in a build can still move a path that has little
-  margin by 100 ps or more, because the whole build is mapped and sized together: with the same
-  acquisition RTL the default build met the clock by 34.5 ps on an earlier commit of this
-  revision, and the change in control between the two runs moved only the multiplier's figure.
-  The acquisition engine (+31.9 ps), the correlator (+51.2 ps) and the reduced build (+85.5 ps)
-  meet the clock by less than 100 ps. A second mend, copies of the multiplier's operand
-  registers kept apart in synthesis, cleared the multiplier, but the default build then missed by
-  79.8 ps in the replica unit and the engine alone fell to +10.9 ps, so it was not kept. The runs are listed in `tools/README.rst`.
+- Synthesis of the default build misses the clock by 89.7 ps with ideal clocks (`make synth`), in
+  control's record builder (`lao_ctl_rec`, from the round-robin pointer of the status records
+  through the pick of a channel and its completion into the record words); the layout estimate
+  gives +10 ps, and control's own layout meets setup by 138.7 ps. Control alone meets by 56.4 ps at
+  full size (`make synth-units`). Synthesis is repeatable: the same RTL, tools and script give the
+  same figure. A change anywhere in a build still moves a path that has little margin by 100 ps
+  or more, because the whole build is mapped and sized together. Before the last change of
+  control (the discard of a result met by a release) the default build missed by 81.2 ps in the
+  first stage of the acquisition engine's search multiplier, and one commit earlier in that
+  revision it met by 34.5 ps with the same acquisition RTL. Two mends were tried and not kept,
+  each clearing its path and moving the miss to another: copies of the multiplier's operand
+  registers kept apart in synthesis (then -79.8 ps in the replica unit, whose `s1_slot` registers
+  synthesis joins across the eight engines, and the engine alone fell from +31.9 ps to +10.9 ps),
+  and a status pick built from two lowest-set-bit encodes in place of one wrapped addition per
+  channel (then -98.2 ps on the same replica path). The acquisition engine (+31.9 ps), the
+  correlator (+51.2 ps), control (+56.4 ps) and the reduced build (+85.5 ps) meet the clock by less
+  than 100 ps. The runs are listed in `tools/README.rst`.
 - Layout closes with no router violation and positive setup and hold slack at both corners on
   every block (table above), with the hold repair of the acquisition, loop and reduced blocks
   aimed 25 ps past zero and the loop unit placed at 30 % (`syn/config.mk` gives the reasons). The
