@@ -132,7 +132,7 @@ otherwise.
 | --- | --- | --- |
 | lint | Verilator `-Wall` and slang clean on every unit and on the default, `no_acq`, `no_data`, `no_vevl` and `one_engine` builds | `make lint` |
 | synthesis lint | no latch, combinational loop, multiply driven net or net left undriven after elaboration in the five builds | `make elab` |
-| tests | 78 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. The last run of `.ci/run` on this revision had 76 of them, and 75 passed while `top-review-handoff-late` failed in its late half as a known issue. `top-review-acq-cancel-handoff` and `top-review-handoff-retunes` were added after that run and were run alone (Known issues) | `make test` |
+| tests | 78 registered tests: unit tests of every unit, top-level functional, reset, register, random power-up, design review and cover point tests, and the five acceptance use cases at shortened length, with bound checkers on. In the last run of `.ci/run` on this revision 77 pass and `top-review-handoff-late` fails in its late half as a known issue | `make test` |
 | formal | 11 proofs, all passing on this revision: 10 unbounded with their cover tasks reached (FIFO order and count twice, dump arbiter fairness, command queue order, one completion per accepted command, the time-load rule of searches and the record of each taken result, NCO answer bound, slot sequence once per sample and the time-load report, code ownership, loop queue exactly once in order, loop CORDIC magnitude bound), and the loop processor bound of 400 cycles per dump, bounded to depth 410 | `make formal` |
 | coverage | default build lines 92.9 % (873 of 940), branches 97.2 % (1228 of 1264); no_acq 91.4 % and 97.6 %; no_data 92.8 % and 97.1 %; no_vevl 92.8 % and 97.2 %; one_engine 92.7 % and 97.0 %; 68 of 68 command cross bins; 19 of 19 test plan cover points | `make coverage` |
 | mutants | 32 rows (deliberate test bugs on copies), run on this revision after four rows were pointed at the lines they mutate, which the changes had moved: 27 killed, 3 proved equivalent (`trk-001` by the CORDIC bound proof and an equivalence proof of the discriminator within it), 2 waived | `make mutants` |
@@ -274,13 +274,11 @@ or hang is known in the RTL since the faults of the review at the ports were men
   settings tried could not clear it. The single-port macros were not needed.
 - The equivalence proofs of the routed netlists still decide only with the synthesis stages as
   hints, which the checker uses to guide its search and does not trust.
-- `.ci/run` ran once on a clean clone of this revision, on the 8-core machine while layout and
-  equivalence runs finished beside it, and passed in 26.1 minutes: 12 of 12 proofs, lint and
-  synthesis lint of every build, 111 of 112 tests (`top-review-handoff-late` listed), every
-  coverage target and both mutant tables. Later commits changed the README, `tools/README.rst` and
-  the polling loops of the control unit testbench, after which the twelve control unit tests and
-  the ten control mutant rows were run again and pass. `.ci/run` was not run again after
-  `top-review-acq-cancel-handoff` and `top-review-handoff-retunes` were added.
+- `.ci/run` ran once on a clean clone of this revision's final RTL and tests (`af65429`), with an
+  empty HOME, on the 8-core machine while synthesis and equivalence runs shared it, and passed in
+  33.6 minutes, over the half-hour aim: 12 of 12 proofs, lint and synthesis lint of every build,
+  113 of 114 tests (`top-review-handoff-late` listed), every coverage target and both mutant
+  tables. Later commits changed only `README.md` and `tools/README.rst`.
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). That
   half holds the output stream and fills the command queues of idle channels, then expects the
   acquire to fail as handoff late (reason 8), but the result is taken on time and the acquire
