@@ -28,7 +28,6 @@ using tests::state_word;
 // IDLE with nothing armed, and a new search on channel 0 and one on channel 1 must then match the
 // acquisition model.
 
-constexpr double kTwo32 = 4294967296.0;
 constexpr double kSampleRate = 20e6;
 constexpr uint32_t kCodeLen = 256;
 constexpr int32_t kBinStep = 900000;  // a code-rate step of 7725, just under 32 L
@@ -70,8 +69,7 @@ struct Variant {
 struct Aiding {
   int32_t carr_freq = 0;
   uint32_t code_rate = 0;
-  uint32_t start_chip = 0;
-  uint8_t sec_phase[4] = {};
+  tests::SearchStart start = {};
 };
 
 int32_t rate_step() { return static_cast<int32_t>((int64_t(kBinStep) * 144010) >> 24); }
@@ -83,17 +81,8 @@ Aiding aid(const lao::SignalGenerator& generator, uint64_t sample, int offset) {
   Aiding aiding;
   aiding.carr_freq = truth.carr_freq - offset * kBinStep;
   aiding.code_rate = static_cast<uint32_t>(int64_t(truth.code_rate) - int64_t(offset) * rate_step());
-  const double window = 256.0 * truth.code_rate / kTwo32;
-  double first = truth.code_chip + truth.code_frac / kTwo32 - window / 2.0;
-  int shift = 0;
-  if (first < 0) {
-    first += kCodeLen;
-    shift = -1;
-  }
-  aiding.start_chip = static_cast<uint32_t>(first);
-  for (unsigned k = 0; k < 4; ++k) {
-    aiding.sec_phase[k] = static_cast<uint8_t>((truth.sec_phase[k] + shift + kSecLen[k]) % kSecLen[k]);
-  }
+  const double window = 256.0 * truth.code_rate / tests::kTwo32;
+  aiding.start = tests::centred_search(truth, window, kCodeLen, kSecLen);
   return aiding;
 }
 
@@ -120,11 +109,11 @@ void stage(Bench& bench, unsigned chan, unsigned bins, const Aiding& aiding) {
   bench.write_ok(base + LAO_CH_ST_CARR_FREQ, static_cast<uint32_t>(aiding.carr_freq));
   bench.write_ok(base + LAO_CH_ST_CODE_RATE, aiding.code_rate);
   bench.write_ok(base + LAO_CH_ST_ACQ_SEARCH, (bins - 1) << 8);
-  bench.write_ok(base + LAO_CH_ST_ACQ_START, aiding.start_chip);
+  bench.write_ok(base + LAO_CH_ST_ACQ_START, aiding.start.chip);
   bench.write_ok(base + LAO_CH_ST_ACQ_BIN, static_cast<uint32_t>(kBinStep));
   bench.write_ok(base + LAO_CH_ST_ACQ_TEST, kRatio);
-  bench.write_ok(base + LAO_CH_ST_SEC_PHASE, LAO_SEC_PHASE(aiding.sec_phase[0], aiding.sec_phase[1],
-                                                           aiding.sec_phase[2], aiding.sec_phase[3]));
+  bench.write_ok(base + LAO_CH_ST_SEC_PHASE, LAO_SEC_PHASE(aiding.start.sec_phase[0], aiding.start.sec_phase[1],
+                                                           aiding.start.sec_phase[2], aiding.start.sec_phase[3]));
   bench.write_ok(base + LAO_CH_ST_FLAGS, LAO_ST_FLAGS_SEC_VALID);
 }
 
