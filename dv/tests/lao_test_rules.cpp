@@ -242,6 +242,20 @@ uint32_t stage_handoff(Bench& bench, const HandoffSetup& setup, lao::SignalGener
   return truth.code_rate;
 }
 
+// A fresh bench with the intake set as the handoff tests run it and the codes of the handoff
+// channel loaded, into `model` too when one is given.
+HandoffSetup begin_handoff(Bench& bench, lao::Model* model) {
+  fresh_start(bench);
+  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
+  const HandoffSetup setup = handoff_setup();
+  tests::load_codes(bench, kHandoffChan, setup.codes);
+  if (model != nullptr) {
+    model->set_intake(0, 2, 12);
+    model->load_codes(static_cast<int>(kHandoffChan), setup.codes.primary, setup.codes.secondary);
+  }
+  return setup;
+}
+
 struct OnTimeRun {
   uint64_t search_cycles = 0;  // from the acquire's CMD write to its record
   uint64_t offer_cycles = 0;   // from the acquire's CMD write to the result's offer, when timed
@@ -250,14 +264,9 @@ struct OnTimeRun {
 // The offer and the take are polled at the ports only with `time_result` set, because the polling
 // adds bus traffic during the search that the late half of the handoff test was not written with.
 OnTimeRun handoff_on_time(Bench& bench, bool time_result) {
-  fresh_start(bench);
-  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
   lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
-  model.set_intake(0, 2, 12);
-  const HandoffSetup setup = handoff_setup();
+  const HandoffSetup setup = begin_handoff(bench, &model);
   lao::SignalGenerator generator(setup.config, setup.codes);
-  tests::load_codes(bench, kHandoffChan, setup.codes);
-  model.load_codes(static_cast<int>(kHandoffChan), setup.codes.primary, setup.codes.secondary);
 
   // the model starts on the record, well before its handoff sample
   std::vector<AcqRecord> results;
@@ -342,11 +351,8 @@ OnTimeRun handoff_on_time(Bench& bench, bool time_result) {
 }
 
 void handoff_late(Bench& bench, uint64_t search_cycles) {
-  fresh_start(bench);
-  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
-  const HandoffSetup setup = handoff_setup();
+  const HandoffSetup setup = begin_handoff(bench, nullptr);
   lao::SignalGenerator generator(setup.config, setup.codes);
-  tests::load_codes(bench, kHandoffChan, setup.codes);
   std::vector<AcqRecord> results;
   listen(bench, results);
   attach(bench, nullptr, &generator);
@@ -546,14 +552,9 @@ void handoff_backlog(Bench& bench, const OnTimeRun& probe, const BacklogTrial& t
   char name[48];
   std::snprintf(name, sizeof name, "backlog lead %llu%s", static_cast<unsigned long long>(trial.burst_lead),
                 trial.held ? " held" : "");
-  fresh_start(bench);
-  bench.write_ok(LAO_INTAKE_CTRL, LAO_INTAKE_DC_SHIFT(0) | LAO_INTAKE_RQ_SHIFT(2) | LAO_INTAKE_HIST_LOG2(12));
   lao::Model model(static_cast<int>(bench.build.engines), bench.build.data_taps, bench.build.vevl_taps, false);
-  model.set_intake(0, 2, 12);
-  const HandoffSetup setup = handoff_setup();
+  const HandoffSetup setup = begin_handoff(bench, &model);
   lao::SignalGenerator generator(setup.config, setup.codes);
-  tests::load_codes(bench, kHandoffChan, setup.codes);
-  model.load_codes(static_cast<int>(kHandoffChan), setup.codes.primary, setup.codes.secondary);
   const unsigned compared = bench.acq.compared();
   const unsigned mismatches = bench.acq.mismatches();
 
