@@ -278,7 +278,11 @@ or hang is known in the RTL since the faults of the review at the ports were men
   empty HOME, on the 8-core machine while synthesis and equivalence runs shared it, and passed in
   33.6 minutes, over the half-hour aim: 12 of 12 proofs, lint and synthesis lint of every build,
   113 of 114 tests (`top-review-handoff-late` listed), every coverage target and both mutant
-  tables. Later commits changed only `README.md` and `tools/README.rst`.
+  tables. Later commits changed `README.md`, `tools/README.rst` and the setup code of two top
+  test files (the search window of `top-review-acq-cancel-handoff` through the shared helper, one
+  start for the three handoff runs of the rules tests), after which `top-review-acq-cancel-handoff`,
+  `top-review-handoff-retunes` and `top-review-code-eval` were run again and pass, and
+  `top-review-handoff-late` fails as before (5 errors in its late half, 304,351 cycles).
 - `test-top-review-handoff-late` fails in its late half (listed in `dv/known_issues.txt`). That
   half holds the output stream and fills the command queues of idle channels, then expects the
   acquire to fail as handoff late (reason 8), but the result is taken on time and the acquire
